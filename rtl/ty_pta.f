@@ -1,0 +1,17 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/common/ty_ram_sp.sv
+rtl/cmd/ty_regs.sv
+rtl/cmd/ty_cmd.sv
+rtl/axi/ty_axi_rd.sv
+rtl/axi/ty_axi_wr.sv
+rtl/build/ty_build.sv
+rtl/hash/ty_hash.sv
+rtl/qry/ty_qry.sv
+rtl/kvc/ty_kvc.sv
+rtl/dist/ty_dist.sv
+rtl/topk/ty_topk.sv
+rtl/attn/ty_attn.sv
+rtl/out/ty_out.sv
+rtl/ty_pta_top.sv
