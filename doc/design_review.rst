@@ -1,0 +1,186 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below is a concrete failing case. The
+plan was fixed as shown, and the last column names the test or run that
+covers the case. A row whose test does not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A missed page's long read waits behind other bursts. Its group selects
+       no point in it and releases its pins, a new miss reuses the slot, and
+       the late beats overwrite the new page.
+     - Data corruption
+     - An outstanding fill holds a pin of its own until its last beat.
+     - Cache unit test with long page-burst latency, assertion that no slot
+       is allocated under a fill. Top-level test not yet written.
+   * - DR-02
+     - A fill beat loses its bank to a gather that keeps every bank busy and
+       has nowhere to go. The coordinate store has the same conflict.
+     - Data corruption
+     - Fill writes take fixed priority at the KV banks and both coordinate
+       copies. Readers retry.
+     - Cache unit test. Top-level k = 32 test with fills during gathers not
+       yet written.
+   * - DR-03
+     - A released slot waits in a FIFO, a later group hits and pins it, and a
+       miss then pops it while pinned.
+     - Data corruption or hang
+     - Unpinned slots form a doubly linked list in flops. A hit unlinks, a
+       release appends.
+     - Cache unit test and assertion that a victim has no pin. Formal proof
+       not yet written.
+   * - DR-04
+     - K and V held in one staging buffer from gather to the end of A.V limit
+       the rate to one query in 25 cycles.
+     - Missed target
+     - K gathered when top-k is ready, V in a second pass when the weights
+       are ready, each double-buffered. The softmax holds three queries.
+     - Throughput and MAC use measurements, not yet run.
+   * - DR-05
+     - Every page fetch moves 34 beats whatever its occupancy, so the read
+       channel needs 23 beats a query on sparse scenes.
+     - Missed target
+     - A fill reads only the page's valid points and one or two coordinate
+       beats, sized by the page's own count.
+     - Throughput measurement on sparse and dense scenes, and a capped and an
+       uncapped query sharing a partly used page. Not yet run.
+   * - DR-06
+     - Three partial lists with a three-cycle recurrence need two 51-bit
+       compare levels in one stage.
+     - Timing failure
+     - One compare level a stage. Pair and list operations alternate, so
+       each list is touched every sixth cycle.
+     - Top-k unit testbench at k = 8, 16, 32. Synthesis at the slow corner
+       not yet run.
+   * - DR-07
+     - At 1.2 points a voxel every query is its own group, and 27 lookups at
+       one a cycle take 22 cycles a query.
+     - Missed target
+     - Four hash lookups a cycle, one per parity bank, and two tag compares a
+       cycle.
+     - Hash unit testbench expansion rate. Top-level sparse-scene throughput
+       not yet run.
+   * - DR-08
+     - UQ0.16 weights carry a rounding error that a float64 softmax does not,
+       so some near-zero outputs may miss 1 ulp.
+     - Target at risk
+     - None. The requirements fix both the weight format and the reference.
+     - Accuracy measurement that prints every miss, not yet run.
+   * - DR-09
+     - With C = 32 and H = 8 a tree tapped at 64/H lanes sums two heads.
+     - Data corruption
+     - Head width d = C/H is a power of two from 4 to 64, the tree taps
+       groups of d lanes, and other shapes are descriptor errors.
+     - Top-level tests over every legal (C, H) pair and the illegal ones, not
+       yet written.
+   * - DR-10
+     - Two logits near 10^6 with scale 1.1 lose their difference when z is
+       rounded to FP32.
+     - Data corruption
+     - Exp arguments come from the exact integer logit difference times the
+       scale plus the bias difference.
+     - Attention unit test with large near-equal logits. Top-level test not
+       yet written.
+   * - DR-11
+     - A release written before the WAIT descriptor is fetched is missed as a
+       pulse, or a sticky bit lets a later WAIT pass.
+     - Hang or data corruption
+     - Release is a ring count compared like the tail.
+     - Ring tests with the release before and after the fetch and two WAITs
+       in a row, not yet written.
+   * - DR-12
+     - A job boundary falls between two queries of one voxel, and the second
+       job reuses the first job's group.
+     - Hang or data corruption
+     - The previous voxel and all group state are cleared at every job start
+       and flush.
+     - Split query array across two jobs, with and without a build between
+       them, not yet written.
+   * - DR-13
+     - The status write fails, the error path writes status again, and the
+       ring neither halts nor interrupts.
+     - Hang
+     - A failed status write records BUS_ERROR and the head count, sets the
+       error interrupt and halts with no further write.
+     - Ring test with SLVERR on the status write, not yet written.
+   * - DR-14
+     - An output base ending in 0xF60 is 32-byte aligned, yet a six-beat
+       record crosses 4 KiB. Stream bursts can cross the same way.
+     - Protocol violation
+     - Objects are aligned to their burst size and stream bursts are cut at
+       every 4 KiB boundary.
+     - Memory-model assertion on every top-level test, descriptor tests for
+       misaligned bases, not yet written.
+
+Second review
+-------------
+
+A second review worked five more cases through the plan. Each was settled in
+the specification before the affected unit was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - With one 4-way bucket per key, 8,192 voxels spread by a good hash
+       overflow about 308 keys into a 16-entry stash, so frames far below
+       the table's size end with TABLE_FULL.
+     - Missed requirement
+     - Each parity bank holds two choice tables with independent row hashes,
+       and a new key goes to the emptier bucket. Entries, stash and lookup
+       rate are unchanged.
+     - Hash unit testbench and a large-frame build test, not yet written.
+   * - DR-16
+     - A release count left from the previous lap of the ring equals the
+       state that released the WAIT descriptor at the same index, so the
+       next lap's job starts before its inputs are written.
+     - Data corruption
+     - Head, tail and release are free-running 32-bit counts, and a WAIT
+       descriptor waits until the signed difference of release and its own
+       count is positive.
+     - Ring test across two laps, not yet written.
+   * - DR-17
+     - Two z values that round to the same FP32 number tie, the first is
+       taken as reference, and the other's exp argument is +100, so exp
+       overflows and the weights become NaN.
+     - Data corruption
+     - The arguments are taken relative to the largest e_j, so no argument
+       is positive, and scales and biases are range-checked so nothing
+       overflows.
+     - Attention unit test and a top-level dominant-logit test, not yet
+       written.
+   * - DR-18
+     - Points on a vertical line of voxels all fall in one parity bank, so
+       one single-port bank is read every cycle and writes cannot drain.
+       The insert rate halves.
+     - Missed target
+     - Each choice table is split into four sub-banks by row bits, and
+       buffered writes drain into any sub-bank not being read.
+     - Hash unit testbench single-bank insert rate, not yet run.
+   * - DR-19
+     - It was not said whether RESUME after an error retries or skips the
+       failed descriptor.
+     - Undefined behaviour
+     - The head advances past a failed descriptor, including a failed status
+       write. RESUME goes on with the next one, and software requeues a job
+       to retry it.
+     - Ring test of error, resume and the next descriptor, not yet written.
