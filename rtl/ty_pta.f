@@ -2,10 +2,12 @@ rtl/pkg/ty_pta_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_ram_sp.sv
+rtl/common/ty_stream_rd.sv
 rtl/cmd/ty_regs.sv
 rtl/cmd/ty_cmd.sv
 rtl/axi/ty_axi_rd.sv
 rtl/axi/ty_axi_wr.sv
+rtl/build/ty_build_coalesce.sv
 rtl/build/ty_build.sv
 rtl/hash/ty_hash.sv
 rtl/qry/ty_qry.sv

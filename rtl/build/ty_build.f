@@ -1,0 +1,7 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/common/ty_ram_sp.sv
+rtl/common/ty_stream_rd.sv
+rtl/build/ty_build_coalesce.sv
+rtl/build/ty_build.sv
