@@ -11,6 +11,15 @@ rtl/build/ty_build_coalesce.sv
 rtl/build/ty_build.sv
 rtl/hash/ty_hash.sv
 rtl/qry/ty_qry.sv
+rtl/kvc/ty_kvc_pkg.sv
+rtl/kvc/ty_kvc_lru.sv
+rtl/kvc/ty_kvc_tags.sv
+rtl/kvc/ty_kvc_fill.sv
+rtl/kvc/ty_kvc_banks.sv
+rtl/kvc/ty_kvc_list.sv
+rtl/kvc/ty_kvc_group.sv
+rtl/kvc/ty_kvc_cand.sv
+rtl/kvc/ty_kvc_gather.sv
 rtl/kvc/ty_kvc.sv
 rtl/dist/ty_dist.sv
 rtl/topk/ty_topk.sv

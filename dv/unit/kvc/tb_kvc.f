@@ -1,0 +1,2 @@
+-f rtl/kvc/ty_kvc.f
+dv/unit/kvc/tb_kvc.sv

@@ -1,0 +1,175 @@
+// K or V gather of selected points
+
+module ty_kvc_gather
+  import ty_pta_pkg::*;
+  import ty_kvc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    input  logic        i_job_valid,
+    output logic        o_job_ready,
+    input  gather_job_t i_job,
+
+    input  logic [  KVC_SLOTS-1:0]               i_kv_ready,
+    input  logic [BANK_GROUPS-1:0]               i_bank_busy,
+    output logic [BANK_GROUPS-1:0]               o_rd_en,
+    output logic [BANK_GROUPS-1:0][KV_ROW_W-1:0] o_rd_row,
+    input  row_t [BANK_GROUPS-1:0]               i_rd_data,
+
+    output logic     o_beat_valid,
+    input  logic     i_beat_ready,
+    output kv_beat_t o_beat,
+
+    output logic o_done
+);
+
+  localparam int unsigned LANE_W = $clog2(GATHER_POINTS + 1);
+
+  typedef logic [BANK_GROUP_W-1:0] bank_group_t;
+
+  typedef struct packed {
+    query_idx_t                             qidx;
+    logic                                   first;
+    logic                                   last;
+    logic [GATHER_POINTS-1:0]               valid;
+    bank_group_t [GATHER_POINTS-1:0]        group;
+    logic [GATHER_POINTS-1:0][OFFSET_W-1:0] off;
+  } lane_meta_t;
+
+  // Selection being gathered
+  logic                            active_r;
+  query_idx_t                      qidx_r;
+  logic        [    SEL_CNT_W-1:0] left_r;
+  logic                            first_r;
+  gather_ent_t [        MAX_K-1:0] ent_r;
+
+  logic        [GATHER_POINTS-1:0] avail;
+  logic        [GATHER_POINTS-1:0] take;
+  bank_group_t [GATHER_POINTS-1:0] group;
+  logic        [       LANE_W-1:0] taken;
+  logic                            empty;
+  logic                            last;
+  logic                            issue;
+
+  // Read results wait at the bank outputs
+  logic                            p_valid_r;
+  lane_meta_t                      p_meta_r;
+  logic                            p_ready;
+  logic                            out_valid_r;
+  logic                            out_free;
+
+  // Take the next points in order while their bank groups differ
+  always_comb begin
+    logic [BANK_GROUPS-1:0] used;
+    logic                   chain;
+    used  = '0;
+    chain = 1'b1;
+    taken = '0;
+    for (int i = 0; i < GATHER_POINTS; i++) begin
+      group[i] = bank_group(ent_r[i].slot, ent_r[i].pos);
+      avail[i] = SEL_CNT_W'(i) < left_r && i_kv_ready[ent_r[i].slot]
+              && !i_bank_busy[group[i]] && !used[group[i]];
+      take[i] = chain && avail[i];
+      chain = take[i];
+      if (take[i]) begin
+        used[group[i]] = 1'b1;
+        taken          = taken + 1'b1;
+      end
+    end
+  end
+
+  assign empty   = left_r == '0;
+  assign last    = empty || SEL_CNT_W'(taken) == left_r;
+  assign p_ready = !p_valid_r || out_free;
+  assign issue   = active_r && p_ready && (empty || take[0]);
+  assign o_done  = issue && last;
+  assign o_job_ready = !active_r;
+
+  always_comb begin
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      o_rd_en[g]  = 1'b0;
+      o_rd_row[g] = '0;
+      for (int i = 0; i < GATHER_POINTS; i++) begin
+        if (take[i] && group[i] == bank_group_t'(g)) begin
+          o_rd_en[g]  = issue;
+          o_rd_row[g] = bank_row(ent_r[i].slot, ent_r[i].pos);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      active_r <= 1'b0;
+    end else if (!active_r) begin
+      active_r <= i_job_valid;
+    end else if (issue && last) begin
+      active_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!active_r && i_job_valid) begin
+      qidx_r  <= i_job.qidx;
+      left_r  <= i_job.n_sel;
+      first_r <= 1'b1;
+      ent_r   <= i_job.ent;
+    end else if (issue) begin
+      left_r  <= left_r - SEL_CNT_W'(taken);
+      first_r <= 1'b0;
+      for (int j = 0; j < MAX_K; j++) begin
+        ent_r[j] <= (j + int'(taken) < MAX_K) ? ent_r[j+int'(taken)] : ent_r[j];
+      end
+    end
+  end
+
+  // Result stage and output register
+  assign out_free = !out_valid_r || i_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      p_valid_r   <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      if (p_ready) p_valid_r <= issue;
+      if (out_free) out_valid_r <= p_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      p_meta_r.qidx  <= qidx_r;
+      p_meta_r.first <= first_r;
+      p_meta_r.last  <= last;
+      p_meta_r.valid <= take;
+      p_meta_r.group <= group;
+      for (int i = 0; i < GATHER_POINTS; i++) p_meta_r.off[i] <= ent_r[i].off;
+    end
+    if (out_free && p_valid_r) begin
+      o_beat.qidx  <= p_meta_r.qidx;
+      o_beat.first <= p_meta_r.first;
+      o_beat.last  <= p_meta_r.last;
+      o_beat.valid <= p_meta_r.valid;
+      o_beat.off   <= p_meta_r.off;
+      for (int i = 0; i < GATHER_POINTS; i++) o_beat.row[i] <= i_rd_data[p_meta_r.group[i]];
+    end
+  end
+
+  assign o_beat_valid = out_valid_r;
+
+`ifndef SYNTHESIS
+  a_beat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat
+  ));
+  a_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    issue && take[0] |-> i_kv_ready[ent_r[0].slot]);
+  a_read_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) (o_rd_en & i_bank_busy) == '0);
+`endif
+
+endmodule

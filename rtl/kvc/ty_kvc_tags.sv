@@ -1,0 +1,274 @@
+// Tag array, pin counts and slot state
+
+module ty_kvc_tags
+  import ty_pta_pkg::*;
+  import ty_kvc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    input  logic    i_look_valid,
+    output logic    o_look_ready,
+    input  lookup_t i_look,
+
+    output logic     o_wr_valid,
+    output list_wr_t o_wr,
+
+    output logic      [1:0] o_miss_valid,
+    output fill_req_t [1:0] o_miss,
+    input  logic      [1:0] i_miss_room,
+
+    input logic [1:0]             i_rel_valid,
+    input logic [1:0][SLOT_W-1:0] i_rel_slot,
+
+    input logic              i_coord_done_valid,
+    input logic [SLOT_W-1:0] i_coord_done_slot,
+    input logic              i_kv_done_valid,
+    input logic [SLOT_W-1:0] i_kv_done_slot,
+
+    output logic [KVC_SLOTS-1:0] o_coord_ready,
+    output logic [KVC_SLOTS-1:0] o_kv_ready
+);
+
+  typedef logic [KVC_SLOTS-1:0] slot_vec_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // Slot state
+  page_t                        tag_r         [KVC_SLOTS];
+  slot_vec_t                    tag_valid_r;
+  logic      [       PIN_W-1:0] pin_r         [KVC_SLOTS];
+  logic      [       PIN_W-1:0] pin_nxt       [KVC_SLOTS];
+  slot_vec_t                    busy_r;
+  slot_vec_t                    busy_nxt;
+  slot_vec_t                    member;
+  slot_vec_t                    member_nxt;
+  slot_vec_t                    coord_ready_r;
+  slot_vec_t                    kv_ready_r;
+
+  // Decision stage
+  logic                         l1_valid_r;
+  lookup_t                      l1_r;
+  slot_vec_t [             1:0] l1_hit_r;
+  slot_vec_t [             1:0] hit_nxt;
+
+  logic      [             1:0] lane_valid;
+  logic      [             1:0] hit;
+  logic      [             1:0] hit_member;
+  logic      [             1:0] hit_head;
+  slot_t     [             1:0] hit_slot;
+  logic      [             1:0] miss;
+  slot_t     [             1:0] victim;
+  slot_t     [             1:0] slot;
+  logic      [             1:0] alloc;
+  logic      [             1:0] take;
+  logic      [             1:0] remove;
+  logic      [             2:0] append;
+  slot_t     [             2:0] append_slot;
+  logic                         stall;
+  logic                         fire;
+
+  slot_t     [             1:0] head;
+  logic      [LIST_COUNT_W-1:0] list_count;
+
+  // Free list
+  ty_kvc_lru u_lru (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_clear),
+      .i_remove_valid(remove),
+      .i_remove_slot (slot),
+      .i_append_valid(append),
+      .i_append_slot (append_slot),
+      .o_head        (head),
+      .o_count       (list_count)
+  );
+
+  // Encode the hits of each lane
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      lane_valid[i] = l1_valid_r && l1_r.pair.valid[i];
+      hit[i]        = |l1_hit_r[i];
+      hit_member[i] = |(l1_hit_r[i] & member);
+      hit_head[i]   = l1_hit_r[i][head[0]];
+      miss[i]       = lane_valid[i] && !hit[i];
+      hit_slot[i]   = '0;
+      for (int s = 0; s < KVC_SLOTS; s++) begin
+        if (l1_hit_r[i][s]) hit_slot[i] = hit_slot[i] | slot_t'(s);
+      end
+    end
+  end
+
+  // Pick victims from the list head, skipping a slot the other lane hits
+  assign victim[0] = hit_head[1] ? head[1] : head[0];
+  assign victim[1] = (miss[0] || hit_head[0]) ? head[1] : head[0];
+
+  assign stall = ((|miss) && list_count < LIST_COUNT_W'(2))
+              || (miss[0] && !i_miss_room[0])
+              || (miss[1] && !i_miss_room[1]);
+  assign fire = l1_valid_r && !stall;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      slot[i]   = hit[i] ? hit_slot[i] : victim[i];
+      alloc[i]  = fire && miss[i];
+      take[i]   = fire && lane_valid[i];
+      remove[i] = take[i] && (miss[i] || hit_member[i]);
+    end
+  end
+
+  // Compare the next pair, forwarding the allocations made this cycle
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int s = 0; s < KVC_SLOTS; s++) begin
+        if (alloc[0] && victim[0] == slot_t'(s)) begin
+          hit_nxt[i][s] = i_look.pair.ent[i].page == l1_r.pair.ent[0].page;
+        end else if (alloc[1] && victim[1] == slot_t'(s)) begin
+          hit_nxt[i][s] = i_look.pair.ent[i].page == l1_r.pair.ent[1].page;
+        end else begin
+          hit_nxt[i][s] = tag_valid_r[s] && tag_r[s] == i_look.pair.ent[i].page;
+        end
+        hit_nxt[i][s] = hit_nxt[i][s] && i_look.pair.valid[i];
+      end
+    end
+  end
+
+  assign o_look_ready = !l1_valid_r || fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      l1_valid_r <= 1'b0;
+    end else if (o_look_ready) begin
+      l1_valid_r <= i_look_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_look_ready && i_look_valid) begin
+      l1_r     <= i_look;
+      l1_hit_r <= hit_nxt;
+    end
+  end
+
+  // Count pins; a fill holds the busy bit instead of a pin
+  always_comb begin
+    for (int s = 0; s < KVC_SLOTS; s++) begin
+      pin_nxt[s] = pin_r[s]
+                 + PIN_W'(take[0] && slot[0] == slot_t'(s))
+                 + PIN_W'(take[1] && slot[1] == slot_t'(s))
+                 - PIN_W'(i_rel_valid[0] && i_rel_slot[0] == slot_t'(s))
+                 - PIN_W'(i_rel_valid[1] && i_rel_slot[1] == slot_t'(s));
+      busy_nxt[s] = (alloc[0] && victim[0] == slot_t'(s))
+                 || (alloc[1] && victim[1] == slot_t'(s))
+                 || (busy_r[s] && !(i_kv_done_valid && i_kv_done_slot == slot_t'(s)));
+      member[s] = pin_r[s] == '0 && !busy_r[s];
+      member_nxt[s] = pin_nxt[s] == '0 && !busy_nxt[s];
+    end
+  end
+
+  // Append slots that became unpinned and idle
+  assign append_slot[0] = i_rel_slot[0];
+  assign append_slot[1] = i_rel_slot[1];
+  assign append_slot[2] = i_kv_done_slot;
+  assign append[0] = i_rel_valid[0] && member_nxt[i_rel_slot[0]];
+  assign append[1] = i_rel_valid[1] && member_nxt[i_rel_slot[1]]
+                  && !(i_rel_valid[0] && i_rel_slot[0] == i_rel_slot[1]);
+  assign append[2] = i_kv_done_valid && member_nxt[i_kv_done_slot]
+                  && !(i_rel_valid[0] && i_rel_slot[0] == i_kv_done_slot)
+                  && !(i_rel_valid[1] && i_rel_slot[1] == i_kv_done_slot);
+
+  // Slot state update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tag_valid_r   <= '0;
+      busy_r        <= '0;
+      coord_ready_r <= '0;
+      kv_ready_r    <= '0;
+      for (int s = 0; s < KVC_SLOTS; s++) pin_r[s] <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+      for (int s = 0; s < KVC_SLOTS; s++) pin_r[s] <= pin_nxt[s];
+      if (i_coord_done_valid) coord_ready_r[i_coord_done_slot] <= 1'b1;
+      if (i_kv_done_valid) kv_ready_r[i_kv_done_slot] <= 1'b1;
+      for (int i = 0; i < 2; i++) begin
+        if (alloc[i]) begin
+          tag_valid_r[victim[i]]   <= 1'b1;
+          coord_ready_r[victim[i]] <= 1'b0;
+          kv_ready_r[victim[i]]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      if (alloc[i]) tag_r[victim[i]] <= l1_r.pair.ent[i].page;
+    end
+  end
+
+  // Page list write and fill requests
+  always_comb begin
+    o_wr_valid = fire;
+    o_wr.row   = l1_r.row;
+    o_wr.last  = l1_r.pair.last;
+    o_wr.group = l1_r.group;
+    for (int i = 0; i < 2; i++) begin
+      o_wr.data[i].slot      = slot[i];
+      o_wr.data[i].use_count = l1_r.pair.ent[i].use_count;
+      o_wr.data[i].off       = l1_r.pair.ent[i].off;
+      o_miss_valid[i]        = alloc[i];
+      o_miss[i].slot         = victim[i];
+      o_miss[i].page         = l1_r.pair.ent[i].page;
+      o_miss[i].count        = l1_r.pair.ent[i].page_count;
+    end
+  end
+
+  assign o_coord_ready = coord_ready_r;
+  assign o_kv_ready    = kv_ready_r;
+
+`ifndef SYNTHESIS
+  // DR-01 and DR-03: a victim has no pin and no fill in flight
+  for (genvar i = 0; i < 2; i++) begin : g_lane_check
+    a_victim_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      alloc[i] |-> pin_r[victim[i]] == '0 && !busy_r[victim[i]]);
+    a_hit_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      take[i] && hit[i] |-> tag_valid_r[hit_slot[i]] && tag_r[hit_slot[i]] == l1_r.pair.ent[i].page);
+    a_hit_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) l1_valid_r |-> $onehot0(
+        l1_hit_r[i]
+    ));
+    a_release_pinned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rel_valid[i] |-> tag_valid_r[i_rel_slot[i]]);
+  end
+  a_victims_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    &alloc |-> victim[0] != victim[1]);
+  a_lanes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) &take |-> slot[0] != slot[1]);
+  a_kv_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_kv_done_valid |-> busy_r[i_kv_done_slot]);
+  a_coord_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_coord_done_valid |-> busy_r[i_coord_done_slot]);
+  a_list_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_count == LIST_COUNT_W'($countones(
+      member
+  )));
+  for (genvar s = 0; s < KVC_SLOTS; s++) begin : g_pin_check
+    a_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      {1'b0, pin_r[s]} + (PIN_W + 1)'(take[0] && slot[0] == slot_t'(s))
+        + (PIN_W + 1)'(take[1] && slot[1] == slot_t'(s))
+      >= (PIN_W + 1)'(i_rel_valid[0] && i_rel_slot[0] == slot_t'(s))
+        + (PIN_W + 1)'(i_rel_valid[1] && i_rel_slot[1] == slot_t'(s)));
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      pin_r[s] < PIN_W'((1 << PIN_W) - 2));
+  end
+`endif
+
+endmodule
