@@ -1,0 +1,1 @@
+# Tychy-PTA reference model

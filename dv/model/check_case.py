@@ -1,0 +1,521 @@
+# Compare a simulation run with the model
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+from scipy.spatial import cKDTree
+
+from . import numerics as nx
+from . import ty_model as tm
+from .case import Plan, load_case
+from .memimage import Memory, pattern_beat
+
+TARGETS = {
+    "cycles_per_query": (16.0, "max"),
+    "page_fetch_ratio": (1.5, "max"),
+    "mac_busy": (0.75, "min"),
+}
+ACCURACY_SHARE = 0.995
+ACCURACY_MAX_ULP = 2.0
+
+
+class Checker:
+    def __init__(self, plan, directory, case_path):
+        self.plan = plan
+        self.dir = directory
+        self.case_path = case_path
+        self.failed = False
+        self.marks = {}
+        self.stats = {}
+        self.results = {}
+        self.sim_end = None
+        self.dumps = {}
+
+    def line(self, ok, name, detail=""):
+        print(f"{'PASS' if ok else 'FAIL'} {name}{': ' + detail if detail else ''}", flush=True)
+        if not ok:
+            self.failed = True
+
+    def context(self):
+        return f"case {self.case_path} seed {self.plan.seed}"
+
+    def target(self, name, value, limit, kind):
+        ok = value <= limit if kind == "max" else value >= limit
+        print(f"TARGET {name} {value:.4f} {limit} {'PASS' if ok else 'MISS'}", flush=True)
+        if not ok:
+            self.failed = True
+
+    # Inputs from the run
+
+    def read_log(self):
+        path = os.path.join(self.dir, "sim.log")
+        if not os.path.exists(path):
+            self.line(False, "sim.log", f"missing in {self.dir}")
+            return
+        with open(path) as log:
+            for raw in log:
+                fields = raw.split()
+                if not fields:
+                    continue
+                if fields[0] == "MARK" and len(fields) == 3:
+                    self.marks[fields[1]] = int(fields[2])
+                elif fields[0] == "STAT" and len(fields) == 3:
+                    self.stats[fields[1]] = int(fields[2], 0)
+                elif fields[0] == "RESULT" and len(fields) == 3:
+                    self.results[fields[1]] = int(fields[2], 0)
+                elif fields[0] == "SIM":
+                    self.sim_end = raw.strip()
+        ok = self.sim_end is not None and self.sim_end.startswith("SIM PASS")
+        self.line(ok, "simulation", self.sim_end or "no SIM PASS or SIM FAIL line")
+
+    def dump(self, file):
+        if file not in self.dumps:
+            path = os.path.join(self.dir, file)
+            if not os.path.exists(path):
+                self.dumps[file] = None
+            else:
+                try:
+                    self.dumps[file] = Memory.load(path)
+                except ValueError as error:
+                    self.line(False, f"dump {file}", str(error))
+                    self.dumps[file] = None
+        return self.dumps[file]
+
+    def final(self, region_name):
+        file = self.plan.final_dumps.get(region_name)
+        memory = self.dump(file) if file else None
+        if memory is None:
+            self.line(False, f"dump of {region_name}", f"{file} missing, {self.context()}")
+        return memory
+
+    # Registers
+
+    def check_stats(self):
+        bad = []
+        for label, name, value, mask in self.plan.stats:
+            if label not in self.stats:
+                bad.append(f"{label} ({name}) not logged")
+                continue
+            got = self.stats[label]
+            if (got & mask) != (value & mask):
+                bad.append(f"{name} at {label}: expected 0x{value & mask:08x} "
+                           f"got 0x{got & mask:08x} under mask 0x{mask:08x}")
+        self.line(not bad, "registers", f"{len(self.plan.stats)} reads"
+                  + ("" if not bad else "; " + "; ".join(bad) + f"; {self.context()}"))
+
+    # Descriptor status
+
+    def check_status(self):
+        for file, index, execution in self.plan.status_checks:
+            name = f"status slot {index}"
+            memory = self.final("ring") if file == "final" else self.dump(file)
+            if memory is None:
+                self.line(False, name, f"dump {file} missing")
+                continue
+            address = self.plan.ring_base + 128 * index
+            got = memory.words(address + 96, 8)
+            if execution is None:
+                self.line(all(got == 0), name, f"never run, status words {list(got)}")
+                continue
+            label = f"{name} ({execution.job}, count {execution.count})"
+            if execution.status_failed:
+                print(f"INFO {label}: status write answered with an error, not checked")
+                continue
+            expect = self.expected_status(execution)
+            bad = [f"word {24 + i}: expected 0x{expect[i]:08x} got 0x{int(got[i]):08x}"
+                   for i in range(8) if expect[i] is not None and expect[i] != got[i]]
+            if got[4] == 0:
+                bad.append("word 28 (job cycles) is 0")
+            if self.plan.jobs[execution.job].kind == "attn" and execution.code == tm.OK:
+                self.check_page_fetch_floor(execution, int(got[3]))
+            self.line(not bad, label, tm.ERROR_NAMES[execution.code]
+                      + ("" if not bad else "; " + "; ".join(bad) + f"; {self.context()}"))
+
+    def expected_status(self, execution):
+        job = self.plan.jobs[execution.job]
+        code = execution.code
+        expect = [code | (1 << 31), None, None, None, None, 0, 0, 0]
+        if code in (tm.DESC_ERROR, tm.NO_TABLE):
+            expect[1:4] = [0, 0, 0]
+        elif job.kind == "build" and code == tm.OK:
+            expect[1:4] = [job.count, job.model.voxels, job.model.pages]
+        elif job.kind == "build" and code == tm.POOL_FULL:
+            expect[1:3] = [0, job.model.voxels]
+        elif job.kind == "build" and code == tm.TABLE_FULL:
+            expect[1] = 0
+        elif job.kind == "attn" and code == tm.OK:
+            expect[1] = job.count
+            expect[2] = sum(1 for q in job.expected if q.capped)
+        return expect
+
+    def check_page_fetch_floor(self, execution, got):
+        job = self.plan.jobs[execution.job]
+        floor = len(job.pages_touched)
+        self.line(got >= floor, f"attn {job.name} page fetches",
+                  f"status word 27 {got}, distinct pages touched {floor}")
+
+    # Build outputs
+
+    def untouched(self, memory, low, high):
+        """Addresses in [low, high) whose bytes differ from the fill pattern."""
+        bad = []
+        for beat in range(low & ~31, high, 32):
+            data = memory.beats.get(beat, bytes(32))
+            want = pattern_beat(beat)
+            for offset in range(32):
+                if low <= beat + offset < high and data[offset] != want[offset]:
+                    bad.append(beat + offset)
+                    break
+        return bad
+
+    def check_build(self, job, execution):
+        code = execution.code if execution else None
+        slots = self.final(job.slots_region.name)
+        coords = self.final(job.coords_region.name)
+        if slots is None or coords is None:
+            return
+        s_low = job.slots_region.address
+        c_low = job.coords_region.address
+        words = slots.words(s_low, job.count)
+        pattern_words = Memory()
+        pattern_words.fill_pattern(s_low, s_low + 4 * job.count)
+        pattern = pattern_words.words(s_low, job.count)
+        name = f"build {job.name}"
+
+        # Slot map
+        if code == tm.OK:
+            expect = job.model.slots
+        elif code == tm.POOL_FULL:
+            expect = job.model.ranks
+        elif code == tm.TABLE_FULL:
+            fail = job.model.fail_index
+            ok = (words[:fail] == job.model.ranks[:fail]) | (words[:fail] == pattern[:fail])
+            wrong = np.flatnonzero(~ok)
+            self.line(len(wrong) == 0, f"{name} slot map before the failing point",
+                      f"point {fail} failed" + self.first_word(wrong, s_low, job.model.ranks,
+                                                             words))
+            expect = None
+        elif code in (None, tm.DESC_ERROR, tm.NO_TABLE):
+            expect = pattern
+        else:
+            print(f"INFO {name}: ended {tm.ERROR_NAMES[code]}, slot map not checked")
+            expect = None
+        if expect is not None:
+            wrong = np.flatnonzero(words != expect)
+            self.line(len(wrong) == 0, f"{name} slot map",
+                      f"{job.count} words" + self.first_word(wrong, s_low, expect, words))
+        if code is not None and code not in (tm.BUS_ERROR, tm.ABORTED):
+            bad = self.untouched(slots, s_low + 4 * job.count, job.slots_region.end)
+            self.line(not bad, f"{name} slot map tail untouched",
+                      "" if not bad else f"first write at 0x{bad[0]:010x}; {self.context()}")
+
+        # Coordinate blocks
+        if code == tm.OK:
+            bad = []
+            model = job.model
+            records = np.frombuffer(coords.read(c_low, 64 * model.pages), dtype="<i2")
+            records = records.reshape(-1, 4).astype(np.int64)
+            used = model.slot_point >= 0
+            point = model.slot_point[used]
+            want = np.concatenate([model.points[point], point[:, None]], axis=1)
+            want[:, 3] &= 0xFFFF
+            got = records[used]
+            got[:, 3] &= 0xFFFF
+            wrong = np.flatnonzero((got != want).any(axis=1))
+            for slot in np.flatnonzero(used)[wrong][:3]:
+                row = int(np.flatnonzero(np.flatnonzero(used) == slot)[0])
+                bad.append(f"slot {slot} at 0x{c_low + 8 * slot:010x}: expected "
+                           f"{list(want[row])} got {list(got[row])}")
+            self.line(len(wrong) == 0, f"{name} coordinate blocks",
+                      f"{int(used.sum())} records, {len(wrong)} wrong"
+                      + ("" if not bad else "; " + "; ".join(bad) + f"; {self.context()}"))
+            unused = [c_low + 8 * s for s in np.flatnonzero(~used)]
+            written = [a for a in unused if self.untouched(coords, a, a + 8)]
+            tail = self.untouched(coords, c_low + 64 * model.pages, job.coords_region.end)
+            self.line(not written and not tail, f"{name} unused positions untouched",
+                      "" if not (written or tail) else
+                      f"write at 0x{(written + tail)[0]:010x}; {self.context()}")
+        elif code in (None, tm.DESC_ERROR, tm.NO_TABLE, tm.TABLE_FULL, tm.POOL_FULL):
+            bad = self.untouched(coords, c_low, job.coords_region.end)
+            self.line(not bad, f"{name} coordinate area untouched",
+                      "" if not bad else f"write at 0x{bad[0]:010x}; {self.context()}")
+
+    def first_word(self, wrong, base, expect, got):
+        if len(wrong) == 0:
+            return ""
+        i = int(wrong[0])
+        return (f", {len(wrong)} wrong, first word {i} at 0x{base + 4 * i:010x}: "
+                f"expected 0x{int(expect[i]) & 0xFFFFFFFF:08x} got 0x{int(got[i]):08x}; "
+                f"{self.context()}")
+
+    # Attention outputs
+
+    def check_attn(self, job, execution):
+        code = execution.code if execution else None
+        memory = self.final(job.out_region.name)
+        if memory is None:
+            return
+        name = f"attn {job.name}"
+        low = job.out_region.address
+        if code != tm.OK:
+            if code in (None, tm.DESC_ERROR, tm.NO_TABLE):
+                bad = self.untouched(memory, low, job.out_region.end)
+                self.line(not bad, f"{name} output area untouched",
+                          "" if not bad else f"write at 0x{bad[0]:010x}; {self.context()}")
+            else:
+                print(f"INFO {name}: ended {tm.ERROR_NAMES[code]}, records not checked")
+            return
+
+        k_beats = -(-job.k // 16)
+        c_beats = -(-job.c // 16)
+        burst = 32 * (1 + k_beats + c_beats)
+        headers = []
+        index_bad = []
+        wsum_bad = []
+        pad_bad = []
+        got_lists = []
+        all_ref = []
+        all_got = []
+        all_model = []
+        where = []
+        for j, query in enumerate(job.expected):
+            base = low + 256 * j
+            record = memory.read(base, burst)
+            qidx = int.from_bytes(record[0:4], "little")
+            found = int.from_bytes(record[4:6], "little")
+            selected = record[6]
+            flags = record[7]
+            want = (j, query.found, len(query.selected), query.flags)
+            if (qidx, found, selected, flags) != want:
+                headers.append(f"query {j} at 0x{base:010x}: expected (index, found, "
+                               f"selected, flags) {want} got {(qidx, found, selected, flags)}")
+
+            # Weight sums
+            sums = [int.from_bytes(record[8 + 3 * h:11 + 3 * h], "little") for h in range(8)]
+            for head in range(8):
+                if head >= job.h or len(query.selected) == 0:
+                    ok = sums[head] == 0
+                else:
+                    ok = abs(sums[head] - 65536) <= job.k
+                if not ok:
+                    wsum_bad.append(f"query {j} head {head}: weight sum {sums[head]}, "
+                                    f"model {int(query.wsum[head])}")
+
+            # Index list
+            indices = np.frombuffer(record[32:32 + 32 * k_beats], dtype="<u2").astype(np.int64)
+            want_list = np.full(16 * k_beats, 0xFFFF, dtype=np.int64)
+            want_list[:len(query.selected)] = query.selected
+            if not np.array_equal(indices, want_list):
+                first = int(np.flatnonzero(indices != want_list)[0])
+                index_bad.append(f"query {j} position {first} at 0x{base + 32 + 2 * first:010x}:"
+                                 f" expected {int(want_list[first])} got {int(indices[first])}")
+            got_lists.append(indices[:len(query.selected)])
+
+            # Outputs
+            values = np.frombuffer(record[32 * (1 + k_beats):burst], dtype="<u2")
+            if np.any(values[job.c:] != 0):
+                pad_bad.append(f"query {j}: channels beyond C are not 0")
+            all_ref.append(query.reference)
+            all_got.append(nx.bf16_value(values[:job.c]))
+            all_model.append(query.model_out)
+            where.extend((j, c) for c in range(job.c))
+
+            # Bytes after the burst and records past the count
+            if burst < 256:
+                bad = self.untouched(memory, base + burst, base + 256)
+                if bad:
+                    pad_bad.append(f"query {j}: write after the burst at 0x{bad[0]:010x}")
+        for extra in range(job.count, job.count + 2):
+            bad = self.untouched(memory, low + 256 * extra, low + 256 * (extra + 1))
+            if bad:
+                pad_bad.append(f"record {extra} past the count written at 0x{bad[0]:010x}")
+
+        def summary(items):
+            return "" if not items else f"; {len(items)} wrong, first " + items[0] + \
+                f"; {self.context()}"
+
+        self.line(not headers, f"{name} headers", f"{job.count} records" + summary(headers))
+        self.line(not index_bad, f"{name} index lists", "exact kNN of the model"
+                  + summary(index_bad))
+        self.line(not wsum_bad, f"{name} weight sums", f"within k={job.k} of 2^16"
+                  + summary(wsum_bad))
+        self.line(not pad_bad, f"{name} record bounds", "padding, strides and extra records"
+                  + summary(pad_bad))
+        self.check_ckdtree(job, got_lists)
+        if job.expected:
+            self.check_accuracy(job, np.concatenate(all_ref), np.concatenate(all_got),
+                                np.concatenate(all_model), where)
+
+    def check_ckdtree(self, job, got_lists):
+        name = f"attn {job.name} cKDTree"
+        points = job.build.model.points.astype(np.int64)
+        tree = cKDTree(points.astype(np.float64))
+        edge_sq = (1 << job.build.edge) ** 2
+        compared = 0
+        bad = []
+        for j, query in enumerate(job.expected):
+            if query.capped:
+                continue
+            q = job.queries[j].astype(np.int64)
+            near = tree.query_ball_point(q.astype(np.float64), r=float(1 << job.build.edge) + 1e-3)
+            near = np.array(sorted(near), dtype=np.int64)
+            dist = ((points[near] - q) ** 2).sum(axis=1) if len(near) else np.zeros(0, np.int64)
+            keep = dist <= edge_sq
+            if job.radius is not None:
+                keep &= dist <= job.radius
+            near, dist = near[keep], dist[keep]
+            order = np.lexsort((near, dist))[:job.k]
+            reference = near[order]
+            got = got_lists[j]
+            got = got[got < len(points)]
+            got_dist = ((points[got] - q) ** 2).sum(axis=1) if len(got) else np.zeros(0)
+            prefix = got[got_dist <= edge_sq]
+            compared += 1
+            if not np.array_equal(prefix, reference):
+                bad.append(f"query {j}: cKDTree {list(reference[:8])} got {list(prefix[:8])}")
+        self.line(not bad, name, f"{compared} uncapped queries, neighbors within one edge"
+                  + ("" if not bad else f"; {len(bad)} differ, first {bad[0]}; "
+                     f"{self.context()}"))
+
+    def check_accuracy(self, job, reference, got, model, where):
+        name = f"attn_{job.name}"
+
+        # Compare with the UQ0.16 weight model, allowing two weight LSBs a point
+        scale = abs(float(nx.bits_f32(job.out_scale)))
+        slack = nx.bf16_ulp(model) + 2 * job.k * 128 * scale * 2.0 ** -16
+        off = np.flatnonzero(~(np.abs(got - model) <= slack))
+        detail = f"{len(model)} outputs"
+        if len(off):
+            j, c = where[off[0]]
+            detail += (f"; {len(off)} off, first query {j} channel {c} at 0x"
+                       f"{job.out_region.address + 256 * j:010x}: model {model[off[0]]:.9g} "
+                       f"got {got[off[0]]:.9g}; {self.context()}")
+        self.line(len(off) == 0, f"attn {job.name} outputs against the weight model", detail)
+
+        # Accuracy against the float64 reference
+        ulp = nx.bf16_ulp(reference)
+        error = np.abs(got - reference) / ulp
+        error = np.where(np.isfinite(error), error, np.inf)
+        within = float(np.mean(error <= 1.0))
+        misses = np.flatnonzero(error > 1.0)
+        for i in misses:
+            j, c = where[i]
+            print(f"MISS {name} query {j} channel {c} expected {reference[i]:.9g} "
+                  f"got {got[i]:.9g} ulps {error[i]:.3f}")
+        model_error = np.abs(model - reference) / ulp
+        worst = float(error.max()) if len(error) else 0.0
+        print(f"INFO {name}: {len(error)} outputs, {len(misses)} beyond 1 ulp, worst "
+              f"{worst:.3f} ulp; the weight model itself has {int((model_error > 1).sum())} "
+              f"beyond 1 ulp and worst {float(model_error.max()):.3f} ulp")
+        if self.plan.case.get("accuracy_target"):
+            self.target(f"{name}_within_1ulp", within, ACCURACY_SHARE, "min")
+            self.target(f"{name}_max_ulp", worst, ACCURACY_MAX_ULP, "max")
+        else:
+            print(f"INFO {name}_within_1ulp {within:.4f} {ACCURACY_SHARE}, "
+                  f"max {worst:.3f} {ACCURACY_MAX_ULP} (target measured in the accuracy cases)")
+
+    # Targets
+
+    def check_targets(self):
+        for target in self.plan.case.get("targets", []):
+            kind = target["target"]
+            job = self.plan.jobs[target["job"]]
+            start = self.marks.get(f"{job.name}_start")
+            if kind == "insert_rate":
+                end = self.marks.get(f"{job.name}_end")
+                if start is None or end is None:
+                    self.line(False, f"insert rate {job.name}", "MARK lines missing")
+                    continue
+                stalls = self.stats.get(f"{job.name}_PERF_INSERT_STALL")
+                print(f"INFO {job.name} build cycles per point {(end - start) / max(job.count, 1):.3f}"
+                      f", PERF_INSERT_STALL {stalls} (no figure in the specification)")
+                continue
+            end = self.marks.get(f"{job.name}_end")
+            if start is None or end is None:
+                self.line(False, f"target {kind}", "MARK lines missing")
+                continue
+            cycles = end - start
+            limit, direction = TARGETS[kind]
+            if kind == "cycles_per_query":
+                value = cycles / max(job.count, 1)
+            elif kind == "page_fetch_ratio":
+                fetches = self.stats.get(f"{job.name}_PERF_PAGE_FETCH")
+                if fetches is None:
+                    self.line(False, f"target {kind}", "STAT PERF_PAGE_FETCH missing")
+                    continue
+                value = fetches / max(len(job.pages_touched), 1)
+            else:
+                busy = self.stats.get(f"{job.name}_PERF_MAC_BUSY")
+                if busy is None:
+                    self.line(False, f"target {kind}", "STAT PERF_MAC_BUSY missing")
+                    continue
+                value = busy / max(cycles, 1)
+            self.target(f"{job.name}_{kind}", value, limit, direction)
+
+    # Writes after an error status
+
+    def check_snapshots(self):
+        if self.plan.case.get("snapshots_compared", True) is False:
+            return
+        for tag, files in self.plan.snapshots.items():
+            changed = []
+            for region, file in files.items():
+                before = self.dump(file)
+                after = self.final(region)
+                if before is None or after is None:
+                    changed.append(f"{region}: dump missing")
+                    continue
+                for beat in sorted(set(before.beats) | set(after.beats)):
+                    if before.beats.get(beat, bytes(32)) != after.beats.get(beat, bytes(32)):
+                        changed.append(f"{region} beat 0x{beat:010x}")
+                        break
+            self.line(not changed, f"no writes after snapshot {tag}",
+                      "" if not changed else "; ".join(changed) + f"; {self.context()}")
+
+    def run(self):
+        self.read_log()
+        self.check_stats()
+        self.check_status()
+        outcomes = self.plan.job_outcomes()
+        for name, job in self.plan.jobs.items():
+            execution = outcomes[name]
+            if job.kind == "build":
+                self.check_build(job, execution)
+            else:
+                self.check_attn(job, execution)
+        self.check_snapshots()
+        self.check_targets()
+        for key in sorted(self.results):
+            if key in ("cycles", "rd_beats", "wr_beats", "rd_error_beats", "wr_error_bursts"):
+                print(f"INFO RESULT {key} {self.results[key]}")
+        return not self.failed
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check a simulation run against the model")
+    parser.add_argument("case")
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args(argv)
+    try:
+        with open(os.path.join(args.dir, "gen.json")) as source:
+            generated = json.load(source)
+        case = load_case(args.case)
+        if generated["digest"] != case["_digest"]:
+            print(f"FAIL inputs: {args.case} changed since the case was generated")
+            print("CHECK FAIL")
+            return 1
+        print(f"check_case: {args.case} seed {generated['seed']} in {args.dir}", flush=True)
+        plan = Plan(case, generated["seed"])
+        ok = Checker(plan, args.dir, args.case).run()
+    except Exception as error:
+        print(f"FAIL checker: {type(error).__name__}: {error}")
+        ok = False
+    print("CHECK PASS" if ok else "CHECK FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

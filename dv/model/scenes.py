@@ -1,0 +1,173 @@
+# Scene generators
+
+import math
+
+import numpy as np
+
+from . import ty_model as tm
+
+LIMIT = 32767
+
+
+def _clip(points):
+    return np.clip(np.rint(points), -32768, LIMIT).astype(np.int32)
+
+
+def sweep(rng, points=3000, rings=16, height=180, scale=1.0):
+    """Lidar rings on a ground plane, spacing growing with range."""
+    elevation = np.linspace(math.radians(-24), math.radians(-3), rings)
+    per_ring = max(1, points // rings)
+    out = []
+    for angle in elevation:
+        reach = height / math.tan(-angle)
+        azimuth = np.linspace(0, 2 * math.pi, per_ring, endpoint=False)
+        azimuth = azimuth + rng.uniform(0, 2 * math.pi / per_ring)
+        radius = reach * (1 + rng.normal(0, 0.01, per_ring))
+        ring = np.stack([radius * np.cos(azimuth), radius * np.sin(azimuth),
+                         -height + rng.normal(0, 1.5, per_ring)], axis=1)
+        out.append(ring)
+    cloud = np.concatenate(out)[:points] * scale
+    return _clip(cloud)
+
+
+def ground(rng, points=3000, extent=2000, level=-150, noise=2.0):
+    """Flat ground plane with jitter."""
+    xy = rng.uniform(-extent, extent, size=(points, 2))
+    z = level + rng.normal(0, noise, size=(points, 1))
+    return _clip(np.concatenate([xy, z], axis=1))
+
+
+def boxes(rng, points=3000, count=6, extent=3000, size=(100, 600)):
+    """Points on the faces of random boxes."""
+    out = []
+    per_box = max(1, points // count)
+    for _ in range(count):
+        centre = rng.uniform(-extent, extent, 3)
+        half = rng.uniform(size[0], size[1], 3) / 2
+        face = rng.integers(0, 6, per_box)
+        uvw = rng.uniform(-1, 1, size=(per_box, 3))
+        axis = face // 2
+        uvw[np.arange(per_box), axis] = np.where(face % 2 == 0, -1.0, 1.0)
+        out.append(centre + uvw * half)
+    cloud = np.concatenate(out)
+    extra = points - len(cloud)
+    if extra > 0:
+        cloud = np.concatenate([cloud, cloud[rng.integers(0, len(cloud), extra)] + 1])
+    return _clip(cloud[:points])
+
+
+def cluster(rng, points=3000, count=4, spread=40.0, extent=1500):
+    """Dense Gaussian clusters."""
+    centres = rng.uniform(-extent, extent, size=(count, 3))
+    owner = rng.integers(0, count, points)
+    cloud = centres[owner] + rng.normal(0, spread, size=(points, 3))
+    return _clip(cloud)
+
+
+def uniform(rng, points=3000, low=-32768, high=32767):
+    return rng.integers(low, high + 1, size=(points, 3)).astype(np.int32)
+
+
+def limits(rng, points=64):
+    """Largest and smallest coordinates with their neighbors."""
+    corners = np.array([[x, y, z] for x in (-32768, LIMIT) for y in (-32768, LIMIT)
+                        for z in (-32768, LIMIT)], dtype=np.int32)
+    near = corners - np.sign(corners) * rng.integers(0, 3, size=corners.shape)
+    rest = uniform(rng, max(0, points - 16))
+    return np.concatenate([corners, near, rest])[:points].astype(np.int32)
+
+
+def thin(points, edge, most):
+    """Drop points past the first `most` of every voxel."""
+    voxels = tm.quantize(points, edge)
+    seen = {}
+    keep = []
+    for index, voxel in enumerate(map(tuple, voxels)):
+        seen[voxel] = seen.get(voxel, 0) + 1
+        if seen[voxel] <= most:
+            keep.append(index)
+    return points[keep]
+
+
+def collide(rng, count, bank=0, row_key=(5, 9, 3)):
+    """Keys that share their bank and both row hashes, with edge 0."""
+    u, v, w = row_key
+    keys = set()
+    while len(keys) < count:
+        high_x = int(rng.integers(0, 64))
+        high_y = int(rng.integers(0, 64))
+        high_z = int(rng.integers(0, 128))
+        vx = ((high_x << 10) | (((u ^ high_x) & 0x1FF) << 1) | (bank & 1))
+        vy = ((high_y << 10) | (((v ^ high_y) & 0x1FF) << 1) | (bank >> 1))
+        vz = (high_z << 9) | ((w ^ high_z) & 0x1FF)
+        keys.add(tuple(c - 65536 if c > LIMIT else c for c in (vx, vy, vz)))
+    ordered = sorted(keys)
+    rng.shuffle(ordered)
+    return np.array(ordered, dtype=np.int32)
+
+
+def dense_voxel(rng, size=40, edge=4, neighbors=8, neighbor_size=30):
+    """One voxel of `size` points with full neighbors, so the candidates pass 256."""
+    side = 1 << edge
+    origin = np.array([40, -20, 12]) * side
+    main = origin + rng.integers(0, side, size=(size, 3))
+    out = [main]
+    for offset in tm.OFFSETS[1:neighbors + 1]:
+        base = origin + np.array(offset) * side
+        out.append(base + rng.integers(0, side, size=(neighbor_size, 3)))
+    return np.concatenate(out).astype(np.int32)
+
+
+def equal_distances(rng, centres=6, shell=5, edge=4):
+    """Points on integer shells around centres, so many distances tie."""
+    out = []
+    vectors = [(a, b, c) for a in range(-shell, shell + 1) for b in range(-shell, shell + 1)
+               for c in range(-shell, shell + 1) if a * a + b * b + c * c == shell * shell]
+    for _ in range(centres):
+        centre = rng.integers(-500, 500, 3) * (1 << edge) // 4
+        out.append(centre)
+        out.extend(centre + np.array(vectors))
+        out.extend(centre + np.array(vectors))
+    return np.array(out, dtype=np.int32)
+
+
+def isolated(rng, points=200, lonely=6):
+    """A sparse cloud with a few points far from the rest."""
+    cloud = cluster(rng, points - lonely, count=2, spread=30, extent=800)
+    far = rng.uniform(5000, 9000, size=(lonely, 3)) * rng.choice([-1, 1], size=(lonely, 3))
+    return np.concatenate([cloud, _clip(far)]).astype(np.int32)
+
+
+GENERATORS = {
+    "sweep": sweep, "ground": ground, "boxes": boxes, "cluster": cluster,
+    "uniform": uniform, "limits": limits, "dense_voxel": dense_voxel,
+    "equal_distances": equal_distances, "isolated": isolated,
+}
+
+
+def make_scene(spec, rng):
+    """Points of a scene description."""
+    kind = spec["kind"]
+    options = {key: value for key, value in spec.items()
+               if key not in ("kind", "thin_edge", "thin_most", "append", "shuffle",
+                              "collide", "repeat", "points_list", "even_xy")}
+    if kind == "list":
+        points = np.array(spec["points_list"], dtype=np.int32).reshape(-1, 3)
+    elif kind == "collide":
+        points = collide(rng, **spec.get("collide", {}))
+    elif kind == "concat":
+        points = np.concatenate([make_scene(part, rng) for part in spec["parts"]])
+    else:
+        points = GENERATORS[kind](rng, **options)
+    if "repeat" in spec:
+        points = np.repeat(points, spec["repeat"], axis=0)
+    if spec.get("shuffle"):
+        points = points[rng.permutation(len(points))]
+    if "thin_edge" in spec:
+        points = thin(points, spec["thin_edge"], spec.get("thin_most", 8))
+    if "append" in spec:
+        points = np.concatenate([points, np.array(spec["append"], dtype=np.int32).reshape(-1, 3)])
+    if spec.get("even_xy"):
+        points = points.copy()
+        points[:, :2] &= ~1
+    return points.astype(np.int32)
