@@ -1,0 +1,14 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/attn/ty_fp_tables_pkg.sv
+rtl/attn/ty_attn_pkg.sv
+rtl/attn/ty_fp_mul.sv
+rtl/attn/ty_fp_add.sv
+rtl/attn/ty_fp_exp.sv
+rtl/attn/ty_fp_recip.sv
+rtl/attn/ty_attn_bias.sv
+rtl/attn/ty_attn_mac.sv
+rtl/attn/ty_attn_softmax.sv
+rtl/attn/ty_attn.sv
+dv/unit/attn/tb_attn.sv

@@ -1,0 +1,6 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/attn/ty_fp_tables_pkg.sv
+rtl/attn/ty_attn_pkg.sv
+rtl/attn/ty_fp_exp.sv
+rtl/attn/ty_fp_recip.sv
+dv/unit/fp/tb_fp.sv

@@ -1,0 +1,211 @@
+// Exp and reciprocal units against double precision
+
+module tb_fp;
+
+  localparam int unsigned EXP_LATENCY = 9;
+  localparam int unsigned RECIP_LATENCY = 7;
+  localparam real LIMIT_ULP = 2.0;
+  localparam real FLUSH_EDGE = 1.1754943508222875e-38;
+
+  logic        clk = 1'b0;
+  logic [31:0] exp_in;
+  logic [31:0] exp_out;
+  logic [31:0] recip_in;
+  logic [31:0] recip_out;
+
+  always #1 clk = ~clk;
+
+  ty_fp_exp u_exp (
+    .i_clk(clk),
+    .i_a  (exp_in),
+    .o_p  (exp_out)
+  );
+
+  ty_fp_recip u_recip (
+    .i_clk(clk),
+    .i_x  (recip_in),
+    .o_r  (recip_out)
+  );
+
+  int unsigned count = 200000;
+  int unsigned stride = 64;
+  int unsigned errors = 0;
+  real         exp_worst = 0.0;
+  real         recip_worst = 0.0;
+  logic [31:0] exp_worst_in;
+  logic [31:0] recip_worst_in;
+
+  function automatic real to_real(logic [31:0] bits);
+    return real'($bitstoshortreal(bits));
+  endfunction
+
+  function automatic logic [31:0] to_bits(real value);
+    shortreal narrow;
+    narrow = shortreal'(value);
+    return $shortrealtobits(narrow);
+  endfunction
+
+  // One unit in the last place of an FP32 value near expected, expected > 0
+  function automatic real ulp_of(real expected);
+    real scale;
+    scale = 1.0;
+    while (scale > expected) scale = scale / 2.0;
+    while (scale * 2.0 <= expected) scale = scale * 2.0;
+    return scale / 8388608.0;
+  endfunction
+
+  // Error in ulps, with results below the normal range expected as zero
+  function automatic real ulp_error(real expected, logic [31:0] got);
+    real value;
+    value = to_real(got);
+    if (expected < 0.0) begin
+      expected = -expected;
+      value    = -value;
+    end
+    if (expected < FLUSH_EDGE) begin
+      if (got[30:0] == '0) return 0.0;
+      return (expected > FLUSH_EDGE * (1.0 - 1.0e-6)) ? 0.0 : 1.0e9;
+    end
+    return ((value > expected) ? value - expected : expected - value) / ulp_of(expected);
+  endfunction
+
+  function automatic real bounded_exp(real a);
+    return $exp(a);
+  endfunction
+
+  // Check one result of each unit
+  task automatic check_exp(logic [31:0] arg, logic [31:0] got);
+    real err;
+    err = ulp_error(bounded_exp(to_real(arg)), got);
+    if (err > exp_worst) begin
+      exp_worst    = err;
+      exp_worst_in = arg;
+    end
+    if (err > LIMIT_ULP) begin
+      errors++;
+      if (errors < 20)
+        $display("FAIL exp(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got, to_real(got),
+                 err);
+    end
+  endtask
+
+  task automatic check_recip(logic [31:0] arg, logic [31:0] got);
+    real err;
+    err = ulp_error(1.0 / to_real(arg), got);
+    if (err > recip_worst) begin
+      recip_worst    = err;
+      recip_worst_in = arg;
+    end
+    if (err > LIMIT_ULP) begin
+      errors++;
+      if (errors < 20)
+        $display("FAIL recip(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got,
+                 to_real(got), err);
+    end
+  endtask
+
+  // Stimulus lists
+  logic [31:0] exp_args[$];
+  logic [31:0] recip_args[$];
+
+  task automatic build_exp_args();
+    real         x;
+    logic [31:0] bits;
+    exp_args.push_back(32'h0000_0000);
+    exp_args.push_back(32'h8000_0000);
+    exp_args.push_back(32'h8000_0001);
+    exp_args.push_back(32'h8080_0000);
+    exp_args.push_back(32'hb300_0000);
+    exp_args.push_back(32'hb380_0000);
+    exp_args.push_back(32'hbf80_0000);
+    exp_args.push_back(32'hbf31_7218);
+    exp_args.push_back(to_bits(-87.33654475));
+    exp_args.push_back(to_bits(-87.3365));
+    exp_args.push_back(to_bits(-87.0));
+    exp_args.push_back(32'hc2ae_ac50);
+    exp_args.push_back(32'hc2ae_ac4f);
+
+    // Multiples of ln 2 and their neighbours
+    for (int n = 1; n <= 125; n++) begin
+      bits = to_bits(-real'(n) * 0.6931471805599453);
+      exp_args.push_back(bits);
+      exp_args.push_back(bits + 1);
+      exp_args.push_back(bits - 1);
+    end
+
+    // Dense random over the range, then random bit patterns for small arguments
+    for (int i = 0; i < count; i++) begin
+      x = real'($urandom) / 4294967296.0 * 87.33654;
+      exp_args.push_back(to_bits(-x));
+    end
+    for (int i = 0; i < count / 4; i++) begin
+      bits = {1'b1, 8'($urandom_range(133, 90)), 23'($urandom)};
+      if (to_real(bits) >= -87.33654) exp_args.push_back(bits);
+    end
+  endtask
+
+  task automatic build_recip_args();
+    recip_args.push_back(32'h3f80_0000);
+    recip_args.push_back(32'h3fff_ffff);
+    recip_args.push_back(32'h4000_0000);
+    recip_args.push_back(32'h0080_0000);
+    recip_args.push_back(32'h7f7f_ffff);
+    recip_args.push_back(32'h7e80_0000);
+    recip_args.push_back(32'h7e80_0001);
+    recip_args.push_back(32'hbfc0_0000);
+    recip_args.push_back(32'h41ff_ffff);
+
+    // One binade with a fixed stride, then random over all normal values
+    for (int m = 0; m < (1 << 23); m += stride) recip_args.push_back({9'h07f, 23'(m)});
+    for (int m = 0; m < (1 << 23); m += 997) recip_args.push_back({9'h083, 23'(m)});
+    for (int i = 0; i < count; i++)
+      recip_args.push_back({1'($urandom), 8'($urandom_range(254, 1)), 23'($urandom)});
+  endtask
+
+  // Drive every argument and check each result at the unit's latency
+  initial begin
+    logic [31:0] exp_pipe[EXP_LATENCY];
+    logic [31:0] recip_pipe[RECIP_LATENCY];
+    logic        exp_live[EXP_LATENCY];
+    logic        recip_live[RECIP_LATENCY];
+    int unsigned cycles;
+    void'($value$plusargs("count=%d", count));
+    void'($value$plusargs("stride=%d", stride));
+    build_exp_args();
+    build_recip_args();
+    $display("tb_fp: %0d exp arguments, %0d reciprocal arguments", exp_args.size(),
+             recip_args.size());
+    foreach (exp_live[i]) exp_live[i] = 1'b0;
+    foreach (recip_live[i]) recip_live[i] = 1'b0;
+    cycles = (exp_args.size() > recip_args.size()) ? exp_args.size() : recip_args.size();
+    for (int unsigned c = 0; c < cycles + EXP_LATENCY + 1; c++) begin
+      exp_in   = (c < exp_args.size()) ? exp_args[c] : 32'h0;
+      recip_in = (c < recip_args.size()) ? recip_args[c] : 32'h3f80_0000;
+      @(posedge clk);
+      #0.1;
+      if (exp_live[EXP_LATENCY-1]) check_exp(exp_pipe[EXP_LATENCY-1], exp_out);
+      if (recip_live[RECIP_LATENCY-1]) check_recip(recip_pipe[RECIP_LATENCY-1], recip_out);
+      for (int i = EXP_LATENCY - 1; i > 0; i--) begin
+        exp_pipe[i] = exp_pipe[i-1];
+        exp_live[i] = exp_live[i-1];
+      end
+      for (int i = RECIP_LATENCY - 1; i > 0; i--) begin
+        recip_pipe[i] = recip_pipe[i-1];
+        recip_live[i] = recip_live[i-1];
+      end
+      exp_pipe[0]   = exp_in;
+      exp_live[0]   = (c < exp_args.size());
+      recip_pipe[0] = recip_in;
+      recip_live[0] = (c < recip_args.size());
+      if (c % 100000 == 0) $display("tb_fp: cycle %0d", c);
+    end
+    $display("tb_fp: exp worst %0.3f ulp at %h (%g)", exp_worst, exp_worst_in,
+             to_real(exp_worst_in));
+    $display("tb_fp: reciprocal worst %0.3f ulp at %h (%g)", recip_worst, recip_worst_in,
+             to_real(recip_worst_in));
+    if (errors != 0) $error("tb_fp: %0d results beyond %0.1f ulp", errors, LIMIT_ULP);
+    else $display("tb_fp: PASS");
+    $finish;
+  end
+
+endmodule
