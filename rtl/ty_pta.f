@@ -1,9 +1,11 @@
 rtl/pkg/ty_pta_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
+rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
 rtl/common/ty_stream_rd.sv
 rtl/cmd/ty_regs.sv
+rtl/cmd/ty_cmd_check.sv
 rtl/cmd/ty_cmd.sv
 rtl/axi/ty_axi_rd.sv
 rtl/axi/ty_axi_wr.sv

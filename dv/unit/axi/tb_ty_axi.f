@@ -1,0 +1,6 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/axi/ty_axi_rd.sv
+rtl/axi/ty_axi_wr.sv
+dv/unit/axi/tb_ty_axi.sv

@@ -1,0 +1,9 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/axi/ty_axi_rd.sv
+rtl/axi/ty_axi_wr.sv
+rtl/cmd/ty_cmd_check.sv
+rtl/cmd/ty_cmd.sv
+rtl/cmd/ty_regs.sv
+dv/unit/cmd/tb_ty_cmd.sv

@@ -1,0 +1,427 @@
+// AXI4 write master
+
+module ty_axi_wr
+  import ty_pta_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_flush,
+
+  // Write clients
+  input  logic     [WR_CLIENTS-1:0] i_req_valid,
+  output logic     [WR_CLIENTS-1:0] o_req_ready,
+  input  wr_req_t  [WR_CLIENTS-1:0] i_req,
+  input  logic     [WR_CLIENTS-1:0] i_beat_valid,
+  output logic     [WR_CLIENTS-1:0] o_beat_ready,
+  input  wr_beat_t [WR_CLIENTS-1:0] i_beat,
+  output logic     [WR_CLIENTS-1:0] o_done,
+  output logic     [WR_CLIENTS-1:0] o_done_err,
+  output logic     [WR_CLIENTS-1:0] o_pending,
+  output logic                      o_idle,
+  output logic                      o_err,
+
+  // AW channel
+  output logic                  o_m_axi_awvalid,
+  input  logic                  i_m_axi_awready,
+  output logic [  AXI_ID_W-1:0] o_m_axi_awid,
+  output logic [AXI_ADDR_W-1:0] o_m_axi_awaddr,
+  output logic [           7:0] o_m_axi_awlen,
+  output logic [           2:0] o_m_axi_awsize,
+  output logic [           1:0] o_m_axi_awburst,
+
+  // W channel
+  output logic                  o_m_axi_wvalid,
+  input  logic                  i_m_axi_wready,
+  output logic [AXI_DATA_W-1:0] o_m_axi_wdata,
+  output logic [AXI_STRB_W-1:0] o_m_axi_wstrb,
+  output logic                  o_m_axi_wlast,
+
+  // B channel
+  input  logic                i_m_axi_bvalid,
+  output logic                o_m_axi_bready,
+  input  logic [AXI_ID_W-1:0] i_m_axi_bid,
+  // SLVERR and DECERR both set bit 1, so bit 0 is not needed
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [         1:0] i_m_axi_bresp
+  // verilator lint_on UNUSEDSIGNAL
+);
+
+  // Three bursts of the largest size: one streams on W, one waits for its
+  // turn and one fills, which keeps W busy back to back at eight beats
+  localparam int unsigned BUF_DEPTH = 3 * WR_MAX_BEATS;
+  localparam int unsigned PTR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned FILL_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned AWQ_DEPTH = 4;
+  localparam int unsigned MAX_OUTSTANDING = 32;
+  localparam int unsigned CNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned BURST_BYTES_W = 13;
+  localparam int unsigned PAGE_4K = 4096;
+  localparam logic [2:0] SIZE_32B = 3'd5;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0]  client;
+    addr_t                addr;
+    logic [AXI_LEN_W-1:0] len;
+  } burst_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } buf_ent_t;
+
+  // Request arbitration
+  logic     [  CLIENT_W-1:0]            prio_r;
+  logic     [  CLIENT_W-1:0]            grant;
+  logic                                 grant_any;
+  burst_t                               grant_burst;
+  logic     [    FILL_W-1:0]            grant_beats;
+  logic                                 grant_fits;
+  logic                                 accept;
+
+  // Request queue and collection
+  logic                                 req_q_ready;
+  logic                                 req_q_valid;
+  burst_t                               req_q_head;
+  logic     [ AXI_LEN_W-1:0]            beat_idx_r;
+  logic                                 collect;
+  logic                                 collect_last;
+  logic                                 collect_blocked;
+  logic                                 collect_open;
+
+  // Address queue and AW register
+  logic                                 awq_ready;
+  logic                                 awq_valid;
+  burst_t                               awq_head;
+  logic                                 aw_load;
+  logic                                 aw_valid_r;
+  burst_t                               aw_r;
+
+  // Beat buffer
+  buf_ent_t                             buf_r            [BUF_DEPTH];
+  logic     [     PTR_W-1:0]            wr_ptr_r;
+  logic     [     PTR_W-1:0]            rd_ptr_r;
+  logic     [     PTR_W-1:0]            commit_ptr_r;
+  logic     [    FILL_W-1:0]            reserved_r;
+  logic     [    FILL_W-1:0]            committed_r;
+  logic     [    FILL_W-1:0]            written_r;
+  logic     [    FILL_W-1:0]            aw_beats;
+  buf_ent_t                             w_head;
+  logic     [     CNT_W-1:0]            w_bursts_r;
+  logic                                 w_fire;
+
+  // Per-client accounting
+  logic     [WR_CLIENTS-1:0][CNT_W-1:0] queued_r;
+  logic     [WR_CLIENTS-1:0][CNT_W-1:0] issued_r;
+  logic     [WR_CLIENTS-1:0][CNT_W-1:0] queued_nxt;
+  logic     [WR_CLIENTS-1:0][CNT_W-1:0] issued_nxt;
+  logic     [     CNT_W-1:0]            issued_total_r;
+  logic     [     CNT_W-1:0]            issued_total_nxt;
+  logic     [WR_CLIENTS-1:0]            pending_r;
+  logic                                 idle_r;
+  logic                                 b_fire;
+  logic     [WR_CLIENTS-1:0]            done_r;
+  logic     [WR_CLIENTS-1:0]            done_err_r;
+  logic                                 err_r;
+
+  // Round-robin grant from the priority pointer
+  always_comb begin
+    grant     = '0;
+    grant_any = 1'b0;
+    for (int step = WR_CLIENTS - 1; step >= 0; step--) begin
+      int unsigned client;
+      client = int'(prio_r) + step;
+      if (client >= WR_CLIENTS) client -= WR_CLIENTS;
+      if (i_req_valid[client]) begin
+        grant     = CLIENT_W'(client);
+        grant_any = 1'b1;
+      end
+    end
+  end
+
+  // Reserve room for every beat at acceptance
+  assign grant_beats = FILL_W'(i_req[grant].len) + 1'b1;
+  assign grant_fits = ({1'b0, reserved_r} + {1'b0, grant_beats}) <= (FILL_W + 1)'(BUF_DEPTH);
+  assign grant_burst.client = grant;
+  assign grant_burst.addr = i_req[grant].addr;
+  assign grant_burst.len = i_req[grant].len;
+  assign accept = grant_any && grant_fits && req_q_ready && !i_flush && i_rst_n;
+
+  always_comb begin
+    o_req_ready = '0;
+    o_req_ready[grant] = accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r <= '0;
+    end else if (accept) begin
+      prio_r <= (grant == CLIENT_W'(WR_CLIENTS - 1)) ? '0 : grant + 1'b1;
+    end
+  end
+
+  ty_fifo #(
+    .DATA_W($bits(burst_t)),
+    .DEPTH (REQ_DEPTH)
+  ) u_req_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_flush(i_flush),
+    .i_valid(accept),
+    .o_ready(req_q_ready),
+    .i_data (grant_burst),
+    .o_valid(req_q_valid),
+    .i_ready(collect && collect_last),
+    .o_data (req_q_head),
+    // verilator lint_off PINCONNECTEMPTY
+    // Occupancy is tracked by the reservation pointers instead
+    .o_count()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Collect the beats of the oldest accepted burst
+  assign collect_last    = (beat_idx_r == req_q_head.len);
+  assign collect_blocked = collect_last && !awq_ready;
+
+  assign collect_open = req_q_valid && !collect_blocked && !i_flush && i_rst_n;
+  assign collect = collect_open && i_beat_valid[req_q_head.client];
+
+  always_comb begin
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      o_beat_ready[client] = collect_open && (req_q_head.client == CLIENT_W'(client));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      beat_idx_r <= '0;
+    end else if (collect) begin
+      beat_idx_r <= collect_last ? '0 : beat_idx_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (collect) begin
+      buf_r[wr_ptr_r].data <= i_beat[req_q_head.client].data;
+      buf_r[wr_ptr_r].strb <= i_beat[req_q_head.client].strb;
+      buf_r[wr_ptr_r].last <= collect_last;
+    end
+  end
+
+  // Queue the address once the whole burst is buffered
+  ty_fifo #(
+    .DATA_W($bits(burst_t)),
+    .DEPTH (AWQ_DEPTH)
+  ) u_aw_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_flush(i_flush),
+    .i_valid(collect && collect_last),
+    .o_ready(awq_ready),
+    .i_data (req_q_head),
+    .o_valid(awq_valid),
+    .i_ready(aw_load),
+    .o_data (awq_head),
+    // verilator lint_off PINCONNECTEMPTY
+    // Occupancy is tracked by the reservation pointers instead
+    .o_count()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Issue the address; a burst loaded here is committed and survives a flush
+  assign aw_load = awq_valid && (!aw_valid_r || i_m_axi_awready) && !i_flush &&
+                   (issued_total_r < CNT_W'(MAX_OUTSTANDING));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_r <= 1'b1;
+    end else if (i_m_axi_awready) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) aw_r <= awq_head;
+  end
+
+  assign o_m_axi_awvalid = aw_valid_r && i_rst_n;
+  assign o_m_axi_awid    = AXI_ID_W'(aw_r.client);
+  assign o_m_axi_awaddr  = aw_r.addr;
+  assign o_m_axi_awlen   = aw_r.len;
+  assign o_m_axi_awsize  = SIZE_32B;
+  assign o_m_axi_awburst = BURST_INCR;
+
+  // Buffer pointers and counts; a flush drops the beats of uncommitted bursts
+  function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr, logic [FILL_W-1:0] step);
+    logic [FILL_W:0] sum;
+    sum = {1'b0, FILL_W'(ptr)} + {1'b0, step};
+    return (sum >= (FILL_W + 1)'(BUF_DEPTH)) ? PTR_W'(sum - (FILL_W + 1)'(BUF_DEPTH)) : PTR_W'(sum);
+  endfunction
+
+  assign aw_beats = FILL_W'(awq_head.len) + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+      commit_ptr_r <= '0;
+      reserved_r   <= '0;
+      committed_r  <= '0;
+      written_r    <= '0;
+    end else begin
+      if (w_fire) rd_ptr_r <= advance(rd_ptr_r, FILL_W'(1));
+      if (aw_load) commit_ptr_r <= advance(commit_ptr_r, aw_beats);
+      committed_r <= committed_r + (aw_load ? aw_beats : '0) - FILL_W'(w_fire);
+      if (i_flush) begin
+        wr_ptr_r   <= commit_ptr_r;
+        reserved_r <= committed_r - FILL_W'(w_fire);
+        written_r  <= committed_r - FILL_W'(w_fire);
+      end else begin
+        if (collect) wr_ptr_r <= advance(wr_ptr_r, FILL_W'(1));
+        reserved_r <= reserved_r + (accept ? grant_beats : '0) - FILL_W'(w_fire);
+        written_r  <= written_r + FILL_W'(collect) - FILL_W'(w_fire);
+      end
+    end
+  end
+
+  // Stream W for committed bursts, back to back
+  assign w_head = buf_r[rd_ptr_r];
+  assign w_fire = o_m_axi_wvalid && i_m_axi_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_bursts_r <= '0;
+    end else begin
+      w_bursts_r <= w_bursts_r + CNT_W'(aw_load) - CNT_W'(w_fire && w_head.last);
+    end
+  end
+
+  assign o_m_axi_wvalid = (w_bursts_r != '0) && i_rst_n;
+  assign o_m_axi_wdata = w_head.data;
+  assign o_m_axi_wstrb = w_head.strb;
+  assign o_m_axi_wlast = w_head.last;
+
+  // Route responses by ID
+  assign o_m_axi_bready = i_rst_n;
+  assign b_fire = i_m_axi_bvalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r     <= '0;
+      done_err_r <= '0;
+      err_r      <= 1'b0;
+    end else begin
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        done_r[client]     <= b_fire && (i_m_axi_bid == AXI_ID_W'(client));
+        done_err_r[client] <= b_fire && (i_m_axi_bid == AXI_ID_W'(client)) && i_m_axi_bresp[1];
+      end
+      err_r <= b_fire && i_m_axi_bresp[1];
+    end
+  end
+
+  assign o_done     = i_rst_n ? done_r : '0;
+  assign o_done_err = i_rst_n ? done_err_r : '0;
+  assign o_err      = err_r;
+
+  // Count each client's bursts from acceptance to response
+  always_comb begin
+    issued_total_nxt = issued_total_r + CNT_W'(aw_load) - CNT_W'(b_fire);
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      queued_nxt[client] = queued_r[client];
+      issued_nxt[client] = issued_r[client];
+      if (accept && grant == CLIENT_W'(client)) queued_nxt[client] += 1'b1;
+      if (aw_load && awq_head.client == CLIENT_W'(client)) begin
+        queued_nxt[client] -= 1'b1;
+        issued_nxt[client] += 1'b1;
+      end
+      if (b_fire && i_m_axi_bid == AXI_ID_W'(client)) issued_nxt[client] -= 1'b1;
+      if (i_flush) queued_nxt[client] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r       <= '0;
+      issued_r       <= '0;
+      issued_total_r <= '0;
+      pending_r      <= '0;
+      idle_r         <= 1'b1;
+    end else begin
+      queued_r       <= queued_nxt;
+      issued_r       <= issued_nxt;
+      issued_total_r <= issued_total_nxt;
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        pending_r[client] <= (queued_nxt[client] != '0) || (issued_nxt[client] != '0);
+      end
+      idle_r <= (queued_nxt == '0) && (issued_total_nxt == '0);
+    end
+  end
+
+  assign o_pending = pending_r;
+  assign o_idle    = idle_r;
+
+`ifndef SYNTHESIS
+  function automatic logic crosses_4k(logic [11:0] offset, logic [AXI_LEN_W-1:0] len);
+    logic [BURST_BYTES_W-1:0] end_byte;
+    end_byte = BURST_BYTES_W'(offset) + (BURST_BYTES_W'(len) + 1'b1) * BURST_BYTES_W'(AXI_BEAT_BYTES);
+    return end_byte > BURST_BYTES_W'(PAGE_4K);
+  endfunction
+
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client_checks
+    a_req_no_4k_cross :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[c] |-> !crosses_4k(
+      i_req[c].addr[11:0], i_req[c].len
+    ));
+    a_req_max_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[c] |-> i_req[c].len < AXI_LEN_W'(WR_MAX_BEATS));
+    a_req_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[c] |-> i_req[c].addr[4:0] == '0);
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
+      i_req[c]
+    ));
+    a_beat_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_beat_valid[c] && !o_beat_ready[c] |=> i_beat_valid[c] && $stable(
+      i_beat[c]
+    ));
+    a_response_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_axi_bvalid && i_m_axi_bid == AXI_ID_W'(c) |-> issued_r[c] != '0);
+  end
+
+  a_beat_last_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    collect |-> i_beat[req_q_head.client].last == collect_last);
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
+    aw_r
+  ));
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
+    w_head
+  ));
+  a_buffer_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserved_r <= FILL_W'(BUF_DEPTH) && written_r <= reserved_r && committed_r <= written_r);
+  a_committed_buffered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_axi_wvalid |-> committed_r != '0);
+  a_bid_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_m_axi_bvalid |-> i_m_axi_bid < AXI_ID_W'(WR_CLIENTS));
+  a_issued_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issued_total_r <= CNT_W'(MAX_OUTSTANDING));
+`endif
+
+endmodule

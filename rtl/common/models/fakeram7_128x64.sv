@@ -1,0 +1,22 @@
+// Simulation model of fakeram7_128x64
+
+module fakeram7_128x64 (
+  input  logic                   clk,
+  input  logic                   ce_in,
+  input  logic                   we_in,
+  input  logic [$clog2(128)-1:0] addr_in,
+  input  logic [         64-1:0] wd_in,
+  output logic [         64-1:0] rd_out
+);
+
+  logic [64-1:0] mem[128];
+
+  // Read data changes only on a read
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+// Simulation model of fakeram7_256x32
+
+module fakeram7_256x32 (
+  input  logic                   clk,
+  input  logic                   ce_in,
+  input  logic                   we_in,
+  input  logic [$clog2(256)-1:0] addr_in,
+  input  logic [         32-1:0] wd_in,
+  output logic [         32-1:0] rd_out
+);
+
+  logic [32-1:0] mem[256];
+
+  // Read data changes only on a read
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
