@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Run the unit testbenches."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+SIM_RUN = ROOT / "tools" / "sim-run"
+
+# Unit tests: name, file list, top, seed, plusargs, command run first
+UNITS = [
+    ("axi", "dv/unit/axi/tb_ty_axi.f", "tb_ty_axi", 1, [], None),
+    ("axi_s2", "dv/unit/axi/tb_ty_axi.f", "tb_ty_axi", 2, [], None),
+    ("cmd", "dv/unit/cmd/tb_ty_cmd.f", "tb_ty_cmd", 1, [], None),
+    ("ram", "dv/unit/ram/tb_ty_ram_sp.f", "tb_ty_ram_sp", 1, [], None),
+    ("build", "dv/unit/build/tb_ty_build.f", "tb_ty_build", 1, [], None),
+    ("build_s3", "dv/unit/build/tb_ty_build.f", "tb_ty_build", 3, [], None),
+    ("qry", "dv/unit/qry/tb_ty_qry.f", "tb_ty_qry", 1, [], None),
+    ("kvc", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 1, ["+queries=300"], None),
+    ("kvc_s7", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 7, ["+queries=300"], None),
+    ("fp", "dv/unit/fp/tb_fp.f", "tb_fp", 1, ["+count=20000", "+stride=1024"], None),
+    ("attn", "dv/unit/attn/tb_attn.f", "tb_attn", 1, [], None),
+]
+
+# Units whose failure is a listed known issue
+KNOWN = {}
+
+
+def run_unit(unit, timeout):
+    name, flist, top, seed, plusargs, pre = unit
+    log_dir = ROOT / "build" / "unit" / name
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log_path = log_dir / "sim.log"
+    start = time.time()
+    with open(log_path, "w") as log:
+        if pre:
+            step = subprocess.run(pre, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            if step.returncode != 0:
+                return name, False, "setup failed", time.time() - start
+        try:
+            step = subprocess.run([str(SIM_RUN), flist, top, str(seed), *plusargs],
+                                  cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return name, False, "wall-clock time-out", time.time() - start
+    text = log_path.read_text(errors="replace")
+    passed = step.returncode == 0 and re.search(r"\bPASS\b", text) is not None \
+        and re.search(r"\bFAIL\b", text) is None
+    reason = "" if passed else f"exit {step.returncode}, see {log_path.relative_to(ROOT)}"
+    return name, passed, reason, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-k", action="append", default=[], help="run units matching a pattern")
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    units = [u for u in UNITS if not args.k or any(re.search(k, u[0]) for k in args.k)]
+    print(f"running {len(units)} unit tests, {args.j} at a time", flush=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        for name, passed, reason, secs in pool.map(lambda u: run_unit(u, args.timeout), units):
+            tag = "PASS" if passed else ("KNOWN" if name in KNOWN else "FAIL")
+            note = f"  ({KNOWN[name]})" if name in KNOWN and not passed else ""
+            print(f"{tag:5} {name:12} {secs:6.1f} s  {reason}{note}", flush=True)
+            results.append((name, passed))
+
+    failed = [n for n, p in results if not p and n not in KNOWN]
+    known = [n for n, p in results if not p and n in KNOWN]
+    passed = [n for n, p in results if p]
+    if known:
+        print(f"known failures: {len(known)} ({', '.join(known)})")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
