@@ -11,6 +11,13 @@ rtl/axi/ty_axi_rd.sv
 rtl/axi/ty_axi_wr.sv
 rtl/build/ty_build_coalesce.sv
 rtl/build/ty_build.sv
+rtl/hash/ty_hash_pkg.sv
+rtl/hash/ty_hash_stash.sv
+rtl/hash/ty_hash_insert.sv
+rtl/hash/ty_hash_walk.sv
+rtl/hash/ty_hash_lookup.sv
+rtl/hash/ty_hash_pages.sv
+rtl/hash/ty_hash_expand.sv
 rtl/hash/ty_hash.sv
 rtl/qry/ty_qry.sv
 rtl/kvc/ty_kvc_pkg.sv

@@ -22,6 +22,8 @@ UNITS = [
     ("build", "dv/unit/build/tb_ty_build.f", "tb_ty_build", 1, [], None),
     ("build_s3", "dv/unit/build/tb_ty_build.f", "tb_ty_build", 3, [], None),
     ("qry", "dv/unit/qry/tb_ty_qry.f", "tb_ty_qry", 1, [], None),
+    ("hash", "dv/unit/hash/tb_ty_hash.f", "tb_ty_hash", 1, [], None),
+    ("hash_s2", "dv/unit/hash/tb_ty_hash.f", "tb_ty_hash", 2, [], None),
     ("kvc", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 1, ["+queries=300"], None),
     ("kvc_s7", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 7, ["+queries=300"], None),
     ("fp", "dv/unit/fp/tb_fp.f", "tb_fp", 1, ["+count=20000", "+stride=1024"], None),
