@@ -53,7 +53,7 @@ def run_unit(unit, timeout):
         except subprocess.TimeoutExpired:
             return name, False, "wall-clock time-out", time.time() - start
     text = log_path.read_text(errors="replace")
-    passed = step.returncode == 0 and re.search(r"\bPASS\b", text) is not None \
+    passed = step.returncode == 0 and re.search(r"\bPASS(ED)?\b", text) is not None \
         and re.search(r"\bFAIL\b", text) is None
     reason = "" if passed else f"exit {step.returncode}, see {log_path.relative_to(ROOT)}"
     return name, passed, reason, time.time() - start
