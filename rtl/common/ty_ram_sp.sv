@@ -69,11 +69,16 @@ module ty_ram_sp #(
     end
 
     // Remember the row of the last read, so read data holds like one macro
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) read_row_r <= row_sel;
-    end
+    if (ROWS > 1) begin : g_read_row
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) read_row_r <= row_sel;
+      end
 
-    assign o_rdata = DATA_W'(row_rdata[read_row_r]);
+      assign o_rdata = DATA_W'(row_rdata[read_row_r]);
+    end else begin : g_read_one
+      assign read_row_r = '0;
+      assign o_rdata    = DATA_W'(row_rdata[0]);
+    end
   end else begin : g_flops
     // One cycle read latency; read data holds until the next read
     logic [DATA_W-1:0] mem_r[DEPTH];
