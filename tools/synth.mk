@@ -1,0 +1,56 @@
+# Synthesis, layout and equivalence commands, included by the Makefile
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+
+include syn/macros.mk
+
+# Slow corner: RVT standard cells at SS, then the memory macros
+SYNTH_CELL_LIBS := \
+  $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS := $(foreach macro,$(TY_MACROS),$(ASAP7_LIB)/$(macro).lib)
+SYNTH_LEFS := \
+  $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(TY_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Largest memory built from flops, and whether larger ones are cut to one word (1) for layout trials
+SYNTH_MEMORY_LIMIT ?= 4096
+SYNTH_MOCK_MEMORIES ?= 0
+
+SYNTH_TOOL_ARGS = \
+  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
+  $(foreach lef,$(SYNTH_LEFS),-lef $(lef)) \
+  -rc $(ASAP7_DIR)/setRC.tcl \
+  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+  -memory_limit $(SYNTH_MEMORY_LIMIT) -mock_memories $(SYNTH_MOCK_MEMORIES)
+
+# $(call SYNTH_RUN,top,file lists,sdc,out dir,parameters)
+SYNTH_RUN = mkdir -p $(4) && \
+  { gatesyn tools/synth.tcl -top $(1) $(foreach list,$(2),-f $(list)) -sdc $(3) -out $(4) \
+    $(foreach param,$(5),-param $(param)) $(SYNTH_TOOL_ARGS) 2>&1; echo $$? > $(4)/exit_code; } | tee $(4)/synth.log && \
+  exit $$(cat $(4)/exit_code)
+
+# Elaboration check with the macros as black boxes from their port models
+ELAB_MACRO_ARGS = $(foreach model,$(TY_MACRO_MODELS),--ours $(model)) \
+  $(foreach macro,$(TY_MACROS),--blackbox $(macro))
+
+# Layout under OpenROAD-flow-scripts with laypnr in place of openroad
+# $(call PNR_RUN,top,netlist,work folder,flow target)
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  OPENROAD_EXE=$$(command -v laypnr) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  WORK_HOME=$(abspath $(3)) NUM_CORES=$$(nproc) $(4)
+
+# Routed netlist of a layout run
+# $(call PNR_NETLIST,top,work folder)
+PNR_NETLIST = $(2)/results/asap7/$(1)/base/6_final.v
+
+# Equivalence of a synthesized or routed netlist to the RTL, with the macros compared at their pins
+# $(call EQUIV_RUN,top,netlist,synthesis stages,work folder,file lists)
+EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" tools/equiv-run $(1) $(2) $(3) $(4) $(5)
