@@ -1,6 +1,7 @@
 # Tychy-PTA build and test entry points
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F     := rtl/ty_pta.f
 BUILD     := build
@@ -37,7 +38,27 @@ elab: $(addprefix elab-,$(VARIANTS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB) -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*) -f $(RTL_F)
+	$(ELAB) $(ELAB_MACRO_ARGS) -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*) -f $(RTL_F)
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner
+UNIT      ?= ty_pta_top
+SYNTH_F   ?= $(if $(filter ty_pta_top,$(UNIT)),$(RTL_F),rtl/$(UNIT:ty_%=%)/$(UNIT).f)
+SYNTH_DIR := $(BUILD)/synth/$(UNIT)
+PNR_DIR   := $(SYNTH_DIR)/pnr
+
+.PHONY: synth equiv pnr
+
+synth:
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
+
+# Synthesized netlist against its RTL
+equiv: synth
+	$(call EQUIV_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(SYNTH_DIR)/stages,$(SYNTH_DIR)/equiv,$(SYNTH_F))
+
+# Layout of one unit to GDS, then the routed netlist against its RTL
+pnr: synth
+	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
+	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))

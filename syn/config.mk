@@ -1,0 +1,34 @@
+# Tychy-PTA layout on ASAP7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+include $(SYN_DIR)/macros.mk
+
+# Design and netlist
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= ty_pta_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export SDC_FILE            = $(SYN_DIR)/ty_pta.sdc
+
+# make pnr gives DESIGN_NAME and the synthesized netlist in SYNTH_NETLIST_FILES
+
+# Corners: slow for setup, fast for hold
+export CORNER  = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(foreach macro,$(TY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION  ?= 50
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+# Time the reset from clock tree synthesis on, once placement has buffered it
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+
+# Print setup and hold slack of each corner at the end
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
