@@ -30,8 +30,28 @@ rtl/kvc/ty_kvc_group.sv
 rtl/kvc/ty_kvc_cand.sv
 rtl/kvc/ty_kvc_gather.sv
 rtl/kvc/ty_kvc.sv
+rtl/dist/ty_dist_pkg.sv
 rtl/dist/ty_dist.sv
+rtl/topk/ty_topk_pkg.sv
+rtl/topk/ty_topk_ce.sv
+rtl/topk/ty_topk_sort16.sv
+rtl/topk/ty_topk_merge.sv
 rtl/topk/ty_topk.sv
+rtl/attn/ty_fp_tables_pkg.sv
+rtl/attn/ty_attn_pkg.sv
+rtl/attn/ty_fp_mul.sv
+rtl/attn/ty_fp_add.sv
+rtl/attn/ty_fp_exp.sv
+rtl/attn/ty_fp_recip.sv
+rtl/attn/ty_attn_bias.sv
+rtl/attn/ty_attn_mac.sv
+rtl/attn/ty_attn_pack.sv
+rtl/attn/ty_attn_sm_ref.sv
+rtl/attn/ty_attn_sm_max.sv
+rtl/attn/ty_attn_sm_exp.sv
+rtl/attn/ty_attn_sm_weight.sv
+rtl/attn/ty_attn_softmax.sv
 rtl/attn/ty_attn.sv
+rtl/out/ty_out_pkg.sv
 rtl/out/ty_out.sv
 rtl/ty_pta_top.sv
