@@ -26,6 +26,10 @@ UNITS = [
     ("hash_s2", "dv/unit/hash/tb_ty_hash.f", "tb_ty_hash", 2, [], None),
     ("kvc", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 1, ["+queries=300"], None),
     ("kvc_s7", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 7, ["+queries=300"], None),
+    ("topk", "dv/unit/topk/tb_topk.f", "tb_topk", 1, ["+vectors=build/unit/topk/vectors.txt"],
+     ["python3", "dv/unit/topk/gen_vectors.py", "--seed", "1", "--out", "build/unit/topk/vectors.txt"]),
+    ("out", "dv/unit/out/tb_out.f", "tb_out", 1, ["+vectors=build/unit/out/vectors.txt"],
+     ["python3", "dv/unit/out/gen_vectors.py", "--out", "build/unit/out/vectors.txt"]),
     ("fp", "dv/unit/fp/tb_fp.f", "tb_fp", 1, ["+count=20000", "+stride=1024"], None),
     ("attn", "dv/unit/attn/tb_attn.f", "tb_attn", 1, [], None),
 ]

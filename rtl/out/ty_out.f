@@ -1,0 +1,2 @@
+rtl/out/ty_out_pkg.sv
+rtl/out/ty_out.sv
