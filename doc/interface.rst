@@ -416,7 +416,11 @@ following holds.
 
 An attention job on a table that is not valid ends with NO_TABLE. A valid
 table is one whose build completed without error, with no later build
-started.
+started. A build whose status write fails has not completed without error,
+so it leaves no valid table. Validation and the NO_TABLE check take place
+right after the fetch, before a WAIT descriptor is held, and a descriptor
+that fails either never starts. A build that ends with DESC_ERROR therefore
+leaves the table as it was.
 
 Errors
 ~~~~~~
@@ -460,6 +464,10 @@ failed descriptor, captures the code and head count in ``ERR_INFO`` and
 with the next descriptor. To retry a job, software queues it again. Writes of
 the failed job that were already issued complete, so some records or slot
 words may have been written.
+
+The status words of a failed job hold the error code. Words 25 to 27 are 0
+after DESC_ERROR or NO_TABLE, and word 25 of a failed build is 0. The error
+code in ``STATUS`` and ``ERR_INFO`` stays until the next error or a reset.
 
 When the status write itself gets an error response, the engine records
 BUS_ERROR with STATUS_WRITE_FAILED in ``ERR_INFO``, increments the head, sets
@@ -582,8 +590,8 @@ point's page position:
 
 - logit l_j = sum over channels c of head h of Q[c] K_j[c], an exact integer.
 - With s the head scale and b_j the bias of point j's offset and head h (0
-  without BIAS), z_j = l_j s + b_j in FP32. The reference r0 is the first j
-  with the largest z_j.
+  without BIAS), z_j = l_j s + b_j in FP32, with the product and the sum each
+  rounded. The reference r0 is the first j with the largest z_j.
 - e_j = (l_j - l_r0) s + (b_j - b_r0) in FP32, from the exact integer
   difference. m is the largest e_j, which is 0 or more.
 - The exp argument is a_j = e_j - m, never positive. p_j = exp(a_j) within 2
@@ -595,7 +603,7 @@ point's page position:
 - The accumulator of channel c is ``sum over j of w_j V_j[c]`` over the head
   of c, an exact integer.
 - The output of channel c is acc x (output scale) x 2^-16, computed exactly
-  and rounded once to BF16, to nearest even.
+  and rounded once to BF16, to nearest even. A zero result is written as +0.
 
 When no candidate is selected, weights and outputs are 0. Each head's weights
 sum to 2^16 within k units. The bias table holds 27 offsets by 8 heads of
