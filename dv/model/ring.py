@@ -169,12 +169,15 @@ class Engine:
                 execution.code = tm.ABORTED
                 self._abandon(words)
             else:
+                # Validation and the table check come before a WAIT hold
                 wait = (words[0] >> 9) & 1
-                if wait and signed32(self.release - self.head) <= 0:
+                code = tm.validate(words, self.bias_en, self.radius_en)
+                if not code and (words[0] & 0xF) == tm.OP_ATTN and self.table is None:
+                    code = tm.NO_TABLE
+                if not code and wait and signed32(self.release - self.head) <= 0:
                     self.held = True
                     return
                 self.held = False
-                code = tm.validate(words, self.bias_en, self.radius_en)
                 if code:
                     execution.code = code
                 else:
@@ -203,6 +206,9 @@ class Engine:
         code = execution.code
         if execution.status_failed:
             code = tm.BUS_ERROR
+            # A build whose status write fails leaves no valid table
+            if (words[0] & 0xF) == tm.OP_BUILD:
+                self.table = None
         if code:
             self.last_error = code
             self.err_info = code | (int(execution.status_failed) << 8)
