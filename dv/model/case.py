@@ -489,6 +489,8 @@ class Plan:
         self.queue = list(order)
         self.loaded = {}
         self.reset_count = 0
+        self.unwaited = []
+        self.interrupted = set()
         steps = self.case.get("host")
         if steps is None:
             steps = [{"op": "submit", "count": len(order)}, {"op": "wait"}]
@@ -532,6 +534,7 @@ class Plan:
                     self.reload(engine, index, name)
                 engine.ring_slots[index] = name
                 engine.tail = (engine.tail + 1) & 0xFFFFFFFF
+                self.unwaited.append(name)
                 if step.get("each"):
                     self.emit(f"write {self.reg('RING_TAIL')} 0x{engine.tail:x}")
                     if step.get("gap"):
@@ -545,6 +548,7 @@ class Plan:
             value = number(step["value"]) if "value" in step else engine.release + step["add"]
             self.write(engine, "RING_RELEASE", value)
         elif op == "wait":
+            self.unwaited = []
             start = len(engine.history)
             engine.settle()
             budget = step.get("max", self.budget(engine.history[start:]))
@@ -605,6 +609,9 @@ class Plan:
             self.emit(f"reset {step.get('n', 4)}")
             engine.reset()
             self.reset_count += 1
+            # Jobs the host did not wait for may have written part of their outputs
+            self.interrupted.update(self.unwaited)
+            self.unwaited = []
             # Memory keeps its descriptors, so the ring order starts again
             self.queue = list(step.get("ring", self.case.get("ring",
                                                              [j["name"] for j in

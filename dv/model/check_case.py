@@ -482,6 +482,9 @@ class Checker:
         outcomes = self.plan.job_outcomes()
         for name, job in self.plan.jobs.items():
             execution = outcomes[name]
+            if execution is None and name in self.plan.interrupted:
+                print(f"INFO {job.kind} {name}: cut by a reset, outputs not checked")
+                continue
             if job.kind == "build":
                 self.check_build(job, execution)
             else:
