@@ -9,5 +9,10 @@ rtl/attn/ty_fp_exp.sv
 rtl/attn/ty_fp_recip.sv
 rtl/attn/ty_attn_bias.sv
 rtl/attn/ty_attn_mac.sv
+rtl/attn/ty_attn_pack.sv
+rtl/attn/ty_attn_sm_ref.sv
+rtl/attn/ty_attn_sm_max.sv
+rtl/attn/ty_attn_sm_exp.sv
+rtl/attn/ty_attn_sm_weight.sv
 rtl/attn/ty_attn_softmax.sv
 rtl/attn/ty_attn.sv

@@ -4,21 +4,27 @@ module ty_attn_bias
   import ty_pta_pkg::*;
   import ty_attn_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic                          i_flush,
-  input  logic                          i_start,
-  input  job_cfg_t                      i_cfg,
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_flush,
+    input logic     i_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the bias switch, its address and H matter here
+    input job_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                          o_req_valid,
-  input  logic                          i_req_ready,
-  output rd_req_t                       o_req,
-  input  logic                          i_beat_valid,
-  input  rd_beat_t                      i_beat,
+    output logic     o_req_valid,
+    input  logic     i_req_ready,
+    output rd_req_t  o_req,
+    input  logic     i_beat_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read errors are handled by the command processor
+    input  rd_beat_t i_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                          o_ready,
-  output logic                          o_err_valid,
-  output fp32_t [OFFSETS-1:0][MAX_H-1:0] o_table
+    output logic                           o_ready,
+    output logic                           o_err_valid,
+    output fp32_t [OFFSETS-1:0][MAX_H-1:0] o_table
 );
 
   typedef enum logic [1:0] {
@@ -28,17 +34,17 @@ module ty_attn_bias
     BS_READY   = 2'd3
   } bias_state_e;
 
-  bias_state_e          state_r;
-  bias_state_e          state_nxt;
-  logic [OFFSET_W-1:0]  row_r;
-  logic [OFFSET_W-1:0]  row_nxt;
-  logic                 err_r;
-  logic                 err_nxt;
-  logic                 err_pulse_r;
-  logic [MAX_H-1:0]     used;
-  logic                 bad;
+  bias_state_e                           state_r;
+  bias_state_e                           state_nxt;
+  logic        [OFFSET_W-1:0]            row_r;
+  logic        [OFFSET_W-1:0]            row_nxt;
+  logic                                  err_r;
+  logic                                  err_nxt;
+  logic                                  err_pulse_r;
+  logic        [   MAX_H-1:0]            used;
+  logic                                  bad;
 
-  fp32_t [OFFSETS-1:0][MAX_H-1:0] table_r;
+  fp32_t       [ OFFSETS-1:0][MAX_H-1:0] table_r;
 
   // Heads below H are checked
   always_comb begin
@@ -93,18 +99,20 @@ module ty_attn_bias
     end
   end
 
-  assign o_req_valid = (state_r == BS_REQUEST);
-  assign o_req.addr  = i_cfg.bias_addr;
-  assign o_req.len   = AXI_LEN_W'(OFFSETS - 1);
+  assign o_req_valid  = (state_r == BS_REQUEST);
+  assign o_req.addr   = i_cfg.bias_addr;
+  assign o_req.len    = AXI_LEN_W'(OFFSETS - 1);
   assign o_req.sub_id = '0;
-  assign o_ready     = (state_r == BS_READY) && !err_r;
-  assign o_err_valid = err_pulse_r;
-  assign o_table     = table_r;
+  assign o_ready      = (state_r == BS_READY) && !err_r;
+  assign o_err_valid  = err_pulse_r;
+  assign o_table      = table_r;
 
 `ifndef SYNTHESIS
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_start)
-    o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
+    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ));
   a_no_stray_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_beat_valid |-> state_r == BS_LOAD);

@@ -4,22 +4,26 @@ package ty_attn_pkg;
 
   import ty_pta_pkg::*;
 
-  // Softmax storage: two keys of eight heads a row
-  localparam int unsigned SM_LANES = 2 * MAX_H;
-  localparam int unsigned SM_ROWS = MAX_K / 2;
-  localparam int unsigned SM_ROW_W = $clog2(SM_ROWS);
-  localparam int unsigned SM_SLOTS = 4;
-  localparam int unsigned SM_SLOT_W = $clog2(SM_SLOTS);
-  localparam int unsigned KEY_IDX_W = $clog2(MAX_K);
-  localparam int unsigned HEAD_W = $clog2(MAX_H);
+  // Softmax rows: two keys of eight heads, lane = key x MAX_H + head
+  localparam int unsigned ROW_KEYS = 2;
+  localparam int unsigned SM_LANES = ROW_KEYS * MAX_H;
+  localparam int unsigned MAX_ROWS = MAX_K / ROW_KEYS;
+  localparam int unsigned ROWS_W = $clog2(MAX_ROWS + 1);
+  localparam int unsigned GROUP_CNT_W = $clog2(GATHER_POINTS + 1);
   localparam int unsigned LOGIT_W = 22;
   localparam int unsigned DIFF_W = LOGIT_W + 1;
 
+  // Queue depths between the passes, in rows unless named otherwise
+  localparam int unsigned GROUP_DEPTH = 8;
+  localparam int unsigned LOGIT_DEPTH = 32;
+  localparam int unsigned EXPO_DEPTH = 32;
+  localparam int unsigned PROB_DEPTH = 48;
+  localparam int unsigned WEIGHT_DEPTH = 32;
+  localparam int unsigned SM_QUERIES = 8;
+  localparam int unsigned RESULT_QUERIES = 2;
+
   // FP32 fields
   localparam int unsigned FP_EXP_W = 8;
-  localparam int unsigned FP_MAN_W = 23;
-  localparam logic [FP_EXP_W-1:0] FP_EXP_MAX = '1;
-  localparam fp32_t FP_ONE = 32'h3f80_0000;
   localparam fp32_t FP_ZERO = 32'h0000_0000;
   localparam fp32_t FP_INF = 32'h7f80_0000;
   localparam fp32_t FP_QNAN = 32'h7fc0_0000;
@@ -27,20 +31,75 @@ package ty_attn_pkg;
   // Bias entries must stay below 2^100
   localparam logic [FP_EXP_W-1:0] BIAS_EXP_LIMIT = 8'd227;
 
-  // Slot phases, in the order the engines advance them
-  typedef enum logic [2:0] {
-    PH_FREE   = 3'd0,
-    PH_LOGITS = 3'd1,
-    PH_REF    = 3'd2,
-    PH_MAX    = 3'd3,
-    PH_SUM    = 3'd4,
-    PH_WEIGHT = 3'd5
-  } phase_e;
+  // Pipeline depths of the arithmetic units
+  localparam int unsigned FP_ADD_LAT = 3;
+  localparam int unsigned FP_MUL_LAT = 3;
+  localparam int unsigned FP_EXP_LAT = 10;
+  localparam int unsigned FP_RECIP_LAT = 9;
 
   typedef logic signed [LOGIT_W-1:0] logit_t;
 
-  // Row of the softmax store
-  typedef logic [SM_LANES-1:0][31:0] sm_row_t;
+  // Logits of up to four keys in selection order, from the packer
+  typedef struct packed {
+    query_idx_t                             qidx;
+    logic                                   last;
+    logic [GROUP_CNT_W-1:0]                 count;
+    logic [GATHER_POINTS-1:0][OFFSET_W-1:0] off;
+    logit_t [GATHER_POINTS-1:0][MAX_H-1:0]  logit;
+  } sm_group_t;
+
+  // One row of two keys
+  typedef struct packed {
+    logic                              last;
+    logic [ROW_KEYS-1:0]               key_valid;
+    logic [ROW_KEYS-1:0][OFFSET_W-1:0] off;
+    logit_t [SM_LANES-1:0]             logit;
+  } sm_lrow_t;
+
+  typedef struct packed {
+    logic                 last;
+    logic [ROW_KEYS-1:0]  key_valid;
+    fp32_t [SM_LANES-1:0] value;
+  } sm_frow_t;
+
+  typedef struct packed {
+    logic                              last;
+    logic [ROW_KEYS-1:0]               key_valid;
+    logic [SM_LANES-1:0][WEIGHT_W-1:0] weight;
+  } sm_wrow_t;
+
+  // Per-query results handed from pass to pass
+  typedef struct packed {
+    query_idx_t         qidx;
+    logic [ROWS_W-1:0]  rows;
+    logit_t [MAX_H-1:0] logit;
+    fp32_t [MAX_H-1:0]  bias;
+  } sm_ref_t;
+
+  typedef struct packed {
+    query_idx_t        qidx;
+    logic [ROWS_W-1:0] rows;
+    fp32_t [MAX_H-1:0] value;
+  } sm_head_t;
+
+  typedef struct packed {
+    query_idx_t                   qidx;
+    logic [MAX_H-1:0][WSUM_W-1:0] wsum;
+  } sm_wsum_t;
+
+  // Q.K tag carried beside the MAC pipeline
+  typedef struct packed {
+    query_idx_t                             qidx;
+    logic                                   last;
+    logic [GROUP_CNT_W-1:0]                 count;
+    logic [GATHER_POINTS-1:0][OFFSET_W-1:0] off;
+  } qk_tag_t;
+
+  // Finished query, all channels
+  typedef struct packed {
+    logic [MAX_H-1:0][WSUM_W-1:0] wsum;
+    logic [MAX_C-1:0][ACC_W-1:0]  acc;
+  } av_result_t;
 
   // Total order on FP32 values, with -0 equal to +0
   function automatic logic [31:0] fp_order(fp32_t x);
@@ -50,21 +109,21 @@ package ty_attn_pkg;
 
   // Exact conversion of a small integer to FP32
   function automatic fp32_t fp_from_int(logic signed [DIFF_W-1:0] value);
-    logic [DIFF_W-1:0] mag;
-    logic [DIFF_W-1:0] norm;
-    int unsigned       lead;
-    fp32_t             result;
+    logic        [DIFF_W-1:0] mag;
+    logic        [DIFF_W-2:0] norm;
+    int unsigned              lead;
+    fp32_t                    result;
     mag  = value[DIFF_W-1] ? DIFF_W'(-value) : DIFF_W'(value);
     lead = 0;
     for (int i = 0; i < DIFF_W; i++) begin
       if (mag[i]) lead = i;
     end
-    norm   = mag << (DIFF_W - 1 - lead);
+    norm   = (DIFF_W - 1)'(mag << (DIFF_W - 1 - lead));
     result = '0;
     if (mag != '0) begin
       result[31]    = value[DIFF_W-1];
       result[30:23] = 8'(127 + lead);
-      result[22:0]  = 23'({norm[DIFF_W-2:0], {(24 - DIFF_W) {1'b0}}});
+      result[22:0]  = 23'({norm, {(24 - DIFF_W) {1'b0}}});
     end
     return result;
   endfunction
@@ -72,11 +131,11 @@ package ty_attn_pkg;
   // Round a positive Q1.32 fraction times 2^scale to FP32, flushing below
   // the normal range. The fraction is at least 0.25.
   function automatic fp32_t fp_round_q32(logic [32:0] frac, logic signed [9:0] scale);
-    logic [32:0]       norm;
-    logic signed [9:0] expo;
-    logic [24:0]       mant;
-    logic              round_bit;
-    logic              sticky;
+    logic        [32:0] norm;
+    logic signed [ 9:0] expo;
+    logic        [24:0] mant;
+    logic               round_bit;
+    logic               sticky;
     if (frac[32]) begin
       norm = frac;
       expo = scale + 10'sd127;

@@ -5,9 +5,12 @@ module ty_fp_exp
   import ty_attn_pkg::*;
   import ty_fp_tables_pkg::*;
 (
-  input  logic  i_clk,
-  input  fp32_t i_a,
-  output fp32_t o_p
+    input  logic  i_clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The argument is never positive, so its sign is ignored
+    input  fp32_t i_a,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output fp32_t o_p
 );
 
   // log2(e) in Q1.34 and ln(2) in Q0.32
@@ -18,7 +21,7 @@ module ty_fp_exp
   // Fixed point magnitude, Q7.32
   logic [FIX_W-1:0] fixed;
   logic             flush;
-  logic [7:0]       expo;
+  logic [      7:0] expo;
 
   always_comb begin
     expo  = i_a[30:23];
@@ -58,7 +61,10 @@ module ty_fp_exp
   end
 
   // Stage 3: y in Q8.32
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bits of y in Q8.32 are kept
   logic [74:0] y_full;
+  // verilator lint_on UNUSEDSIGNAL
   logic [39:0] y_r;
   logic        flush_3r;
   logic        nan_3r;
@@ -74,8 +80,11 @@ module ty_fp_exp
   // Stage 4: tables and the linear term of the remainder
   logic [32:0] coarse_r;
   logic [32:0] fine_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The low product bits are below the precision kept
   logic [49:0] lin_r;
-  logic [7:0]  whole_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ 7:0] whole_r;
   logic        flush_4r;
   logic        nan_4r;
 
@@ -92,7 +101,7 @@ module ty_fp_exp
   logic [49:0] table_high_r;
   logic [48:0] table_low_r;
   logic [25:0] lin_keep_r;
-  logic [7:0]  whole_5r;
+  logic [ 7:0] whole_5r;
   logic        flush_5r;
   logic        nan_5r;
 
@@ -106,10 +115,13 @@ module ty_fp_exp
   end
 
   // Stage 6: product in Q1.32
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the product in Q1.32 is kept
   logic [65:0] table_full;
+  // verilator lint_on UNUSEDSIGNAL
   logic [32:0] table_r;
   logic [25:0] lin_6r;
-  logic [7:0]  whole_6r;
+  logic [ 7:0] whole_6r;
   logic        flush_6r;
   logic        nan_6r;
 
@@ -127,7 +139,7 @@ module ty_fp_exp
   logic [45:0] corr_high_r;
   logic [45:0] corr_low_r;
   logic [32:0] table_7r;
-  logic [7:0]  whole_7r;
+  logic [ 7:0] whole_7r;
   logic        flush_7r;
   logic        nan_7r;
 
@@ -140,29 +152,47 @@ module ty_fp_exp
     nan_7r      <= nan_6r;
   end
 
-  // Stage 8: apply the correction
+  // Stage 8: sum the correction
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the correction in Q1.32 is kept
   logic [61:0] corr_full;
-  logic [32:0] frac_r;
-  logic [7:0]  whole_8r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [21:0] corr_r;
+  logic [32:0] table_8r;
+  logic [ 7:0] whole_8r;
   logic        flush_8r;
   logic        nan_8r;
 
   assign corr_full = {corr_high_r, 16'b0} + 62'(corr_low_r);
 
   always_ff @(posedge i_clk) begin
-    frac_r   <= table_7r - 33'(corr_full[61:40]);
+    corr_r   <= corr_full[61:40];
+    table_8r <= table_7r;
     whole_8r <= whole_7r;
     flush_8r <= flush_7r;
     nan_8r   <= nan_7r;
   end
 
-  // Stage 9: round, scale by 2^-whole
+  // Stage 9: apply the correction
+  logic [32:0] frac_r;
+  logic [ 7:0] whole_9r;
+  logic        flush_9r;
+  logic        nan_9r;
+
+  always_ff @(posedge i_clk) begin
+    frac_r   <= table_8r - 33'(corr_r);
+    whole_9r <= whole_8r;
+    flush_9r <= flush_8r;
+    nan_9r   <= nan_8r;
+  end
+
+  // Stage 10: round, scale by 2^-whole
   fp32_t result;
 
   always_comb begin
-    if (nan_8r) result = FP_QNAN;
-    else if (flush_8r) result = FP_ZERO;
-    else result = fp_round_q32(frac_r, -$signed({2'b00, whole_8r}));
+    if (nan_9r) result = FP_QNAN;
+    else if (flush_9r) result = FP_ZERO;
+    else result = fp_round_q32(frac_r, -$signed({2'b00, whole_9r}));
   end
 
   always_ff @(posedge i_clk) begin

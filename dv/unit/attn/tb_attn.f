@@ -9,6 +9,12 @@ rtl/attn/ty_fp_exp.sv
 rtl/attn/ty_fp_recip.sv
 rtl/attn/ty_attn_bias.sv
 rtl/attn/ty_attn_mac.sv
+rtl/attn/ty_attn_pack.sv
+rtl/attn/ty_attn_sm_ref.sv
+rtl/attn/ty_attn_sm_max.sv
+rtl/attn/ty_attn_sm_exp.sv
+rtl/attn/ty_attn_sm_weight.sv
 rtl/attn/ty_attn_softmax.sv
 rtl/attn/ty_attn.sv
+dv/unit/fp/tb_fp32_pkg.sv
 dv/unit/attn/tb_attn.sv

@@ -1,9 +1,11 @@
 // Exp and reciprocal units against double precision
 
 module tb_fp;
+  import tb_fp32_pkg::*;
 
-  localparam int unsigned EXP_LATENCY = 9;
-  localparam int unsigned RECIP_LATENCY = 7;
+  localparam int unsigned EXP_LATENCY = 10;
+  localparam int unsigned RECIP_LATENCY = 9;
+  localparam int unsigned ARITH_LATENCY = 3;
   localparam real LIMIT_ULP = 2.0;
   localparam real FLUSH_EDGE = 1.1754943508222875e-38;
 
@@ -13,36 +15,53 @@ module tb_fp;
   logic [31:0] recip_in;
   logic [31:0] recip_out;
 
+  logic [31:0] add_a;
+  logic [31:0] add_b;
+  logic [31:0] add_out;
+  logic [31:0] mul_out;
+
   always #1 clk = ~clk;
 
+  ty_fp_add u_add (
+      .i_clk(clk),
+      .i_a  (add_a),
+      .i_b  (add_b),
+      .o_s  (add_out)
+  );
+
+  ty_fp_mul u_mul (
+      .i_clk(clk),
+      .i_a  (add_a),
+      .i_b  (add_b),
+      .o_p  (mul_out)
+  );
+
   ty_fp_exp u_exp (
-    .i_clk(clk),
-    .i_a  (exp_in),
-    .o_p  (exp_out)
+      .i_clk(clk),
+      .i_a  (exp_in),
+      .o_p  (exp_out)
   );
 
   ty_fp_recip u_recip (
-    .i_clk(clk),
-    .i_x  (recip_in),
-    .o_r  (recip_out)
+      .i_clk(clk),
+      .i_x  (recip_in),
+      .o_r  (recip_out)
   );
 
-  int unsigned count = 200000;
-  int unsigned stride = 64;
-  int unsigned errors = 0;
-  real         exp_worst = 0.0;
-  real         recip_worst = 0.0;
-  logic [31:0] exp_worst_in;
-  logic [31:0] recip_worst_in;
+  int unsigned        count = 200000;
+  int unsigned        stride = 64;
+  int unsigned        errors = 0;
+  real                exp_worst = 0.0;
+  real                recip_worst = 0.0;
+  logic        [31:0] exp_worst_in;
+  logic        [31:0] recip_worst_in;
 
   function automatic real to_real(logic [31:0] bits);
-    return real'($bitstoshortreal(bits));
+    return real_of(bits);
   endfunction
 
   function automatic logic [31:0] to_bits(real value);
-    shortreal narrow;
-    narrow = shortreal'(value);
-    return $shortrealtobits(narrow);
+    return bits32(value);
   endfunction
 
   // One unit in the last place of an FP32 value near expected, expected > 0
@@ -84,8 +103,9 @@ module tb_fp;
     if (err > LIMIT_ULP) begin
       errors++;
       if (errors < 20)
-        $display("FAIL exp(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got, to_real(got),
-                 err);
+        $display(
+            "FAIL exp(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got, to_real(got), err
+        );
     end
   endtask
 
@@ -99,13 +119,14 @@ module tb_fp;
     if (err > LIMIT_ULP) begin
       errors++;
       if (errors < 20)
-        $display("FAIL recip(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got,
-                 to_real(got), err);
+        $display(
+            "FAIL recip(%h = %g) gave %h = %g, %0.3f ulp", arg, to_real(arg), got, to_real(got), err
+        );
     end
   endtask
 
   // Stimulus lists
-  logic [31:0] exp_args[$];
+  logic [31:0] exp_args  [$];
   logic [31:0] recip_args[$];
 
   task automatic build_exp_args();
@@ -162,13 +183,90 @@ module tb_fp;
       recip_args.push_back({1'($urandom), 8'($urandom_range(254, 1)), 23'($urandom)});
   endtask
 
+  // Random operand pairs: the sum must match the correctly rounded FP32
+  // sum bit for bit, and so must the product while it stays normal
+  function automatic logic [31:0] random_operand();
+    logic [31:0] bits;
+    bits = $urandom;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: bits[30:23] = 8'($urandom_range(140, 114));
+      1: bits[30:23] = 8'($urandom_range(254, 1));
+      2: bits[30:23] = 8'($urandom_range(30, 0));
+      default: bits[30:23] = 8'($urandom_range(130, 124));
+    endcase
+    return bits;
+  endfunction
+
+  task automatic check_arith();
+    logic [31:0] a_pipe[ARITH_LATENCY];
+    logic [31:0] b_pipe[ARITH_LATENCY];
+    int unsigned arith_errors;
+    int unsigned products;
+    arith_errors = 0;
+    products     = 0;
+    for (int unsigned c = 0; c < count + ARITH_LATENCY; c++) begin
+      add_a = random_operand();
+      add_b = random_operand();
+      if (c % 3 == 0) add_b = {~add_a[31], add_a[30:23], 23'($urandom)};
+      if (c % 17 == 0) add_b = {~add_a[31], add_a[30:0]};
+      @(negedge clk);
+      if (c >= ARITH_LATENCY - 1) begin
+        real         a;
+        real         b;
+        logic [31:0] sum_ref;
+        logic [31:0] prod_ref;
+        a       = to_real(a_pipe[ARITH_LATENCY-2]);
+        b       = to_real(b_pipe[ARITH_LATENCY-2]);
+        sum_ref = to_bits(a + b);
+        if (sum_ref[30:0] == '0) sum_ref = add_out[31] ? 32'h8000_0000 : 32'h0;
+        if (add_out != sum_ref) begin
+          arith_errors++;
+          if (arith_errors < 10)
+            $display(
+                "FAIL add %h + %h gave %h, expected %h",
+                a_pipe[ARITH_LATENCY-2],
+                b_pipe[ARITH_LATENCY-2],
+                add_out,
+                sum_ref
+            );
+        end
+        prod_ref = to_bits(a * b);
+        if (a_pipe[ARITH_LATENCY-2][30:23] != '0 && b_pipe[ARITH_LATENCY-2][30:23] != '0
+            && prod_ref[30:23] != '0 && prod_ref[30:23] != '1) begin
+          products++;
+          if (mul_out != prod_ref) begin
+            arith_errors++;
+            if (arith_errors < 10)
+              $display(
+                  "FAIL mul %h * %h gave %h, expected %h",
+                  a_pipe[ARITH_LATENCY-2],
+                  b_pipe[ARITH_LATENCY-2],
+                  mul_out,
+                  prod_ref
+              );
+          end
+        end
+      end
+      for (int i = ARITH_LATENCY - 1; i > 0; i--) begin
+        a_pipe[i] = a_pipe[i-1];
+        b_pipe[i] = b_pipe[i-1];
+      end
+      a_pipe[0] = add_a;
+      b_pipe[0] = add_b;
+    end
+    $display("tb_fp: %0d sums and %0d products checked, %0d wrong", count, products, arith_errors);
+    errors += arith_errors;
+  endtask
+
   // Drive every argument and check each result at the unit's latency
   initial begin
-    logic [31:0] exp_pipe[EXP_LATENCY];
-    logic [31:0] recip_pipe[RECIP_LATENCY];
-    logic        exp_live[EXP_LATENCY];
-    logic        recip_live[RECIP_LATENCY];
-    int unsigned cycles;
+    logic        [31:0] exp_pipe  [  EXP_LATENCY];
+    logic        [31:0] recip_pipe[RECIP_LATENCY];
+    logic               exp_live  [  EXP_LATENCY];
+    logic               recip_live[RECIP_LATENCY];
+    int unsigned        cycles;
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("stride=%d", stride));
     build_exp_args();
@@ -181,10 +279,9 @@ module tb_fp;
     for (int unsigned c = 0; c < cycles + EXP_LATENCY + 1; c++) begin
       exp_in   = (c < exp_args.size()) ? exp_args[c] : 32'h0;
       recip_in = (c < recip_args.size()) ? recip_args[c] : 32'h3f80_0000;
-      @(posedge clk);
-      #0.1;
-      if (exp_live[EXP_LATENCY-1]) check_exp(exp_pipe[EXP_LATENCY-1], exp_out);
-      if (recip_live[RECIP_LATENCY-1]) check_recip(recip_pipe[RECIP_LATENCY-1], recip_out);
+      @(negedge clk);
+      if (exp_live[EXP_LATENCY-2]) check_exp(exp_pipe[EXP_LATENCY-2], exp_out);
+      if (recip_live[RECIP_LATENCY-2]) check_recip(recip_pipe[RECIP_LATENCY-2], recip_out);
       for (int i = EXP_LATENCY - 1; i > 0; i--) begin
         exp_pipe[i] = exp_pipe[i-1];
         exp_live[i] = exp_live[i-1];
@@ -199,10 +296,11 @@ module tb_fp;
       recip_live[0] = (c < recip_args.size());
       if (c % 100000 == 0) $display("tb_fp: cycle %0d", c);
     end
-    $display("tb_fp: exp worst %0.3f ulp at %h (%g)", exp_worst, exp_worst_in,
-             to_real(exp_worst_in));
-    $display("tb_fp: reciprocal worst %0.3f ulp at %h (%g)", recip_worst, recip_worst_in,
-             to_real(recip_worst_in));
+    check_arith();
+    $display("tb_fp: exp worst %0.3f ulp at %h (%g)", exp_worst, exp_worst_in, to_real(exp_worst_in
+             ));
+    $display("tb_fp: reciprocal worst %0.3f ulp at %h (%g)", recip_worst, recip_worst_in, to_real(
+             recip_worst_in));
     if (errors != 0) $error("tb_fp: %0d results beyond %0.1f ulp", errors, LIMIT_ULP);
     else $display("tb_fp: PASS");
     $finish;
