@@ -77,6 +77,20 @@ module ty_hash_expand
       .o_data (in_query)
   );
 
+  // Job settings, taken at the start so no path runs from the configuration
+  logic       [EDGE_W-1:0] edge_r;
+  query_idx_t              last_qidx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_r      <= '0;
+      last_qidx_r <= '0;
+    end else if (i_attn_start) begin
+      edge_r      <= i_edge_exp;
+      last_qidx_r <= query_idx_t'(i_query_count - 1'b1);
+    end
+  end
+
   // Quantize
   logic       vox_valid_r;
   query_t     vox_query_r;
@@ -96,9 +110,9 @@ module ty_hash_expand
   always_ff @(posedge i_clk) begin
     if (in_ready && in_valid) begin
       vox_query_r <= in_query;
-      vox_key_r.x <= in_query.x >>> i_edge_exp;
-      vox_key_r.y <= in_query.y >>> i_edge_exp;
-      vox_key_r.z <= in_query.z >>> i_edge_exp;
+      vox_key_r.x <= in_query.x >>> edge_r;
+      vox_key_r.y <= in_query.y >>> edge_r;
+      vox_key_r.z <= in_query.z >>> edge_r;
     end
   end
 
@@ -116,7 +130,7 @@ module ty_hash_expand
   logic           gf_ready;
 
   assign new_group = !prev_valid_r || (vox_key_r != prev_key_r);
-  assign hold_last = hold_valid_r && (hold_r.query.qidx == i_query_count - 1'b1);
+  assign hold_last = hold_valid_r && (hold_r.query.qidx == last_qidx_r);
   assign vox_move  = vox_valid_r && !hold_last && (!hold_valid_r || qf_ready) &&
       (!new_group || gf_ready);
   assign push_last = hold_last && qf_ready;
@@ -319,7 +333,10 @@ module ty_hash_expand
   assign o_exp        = exp_r;
   assign o_evt_capped = capped_r;
 
-  // Page beats of a group leave once its first record has been issued
+  // Page beats of a group leave only after the group's first record is in the output
+  // register, the order in which the cache takes them. The cache takes records and beats on
+  // separate handshakes and holds up to four groups waiting for page entries, so this
+  // ordering cannot deadlock.
   logic [AHEAD_W-1:0] released_r;
   logic               release_group;
   logic               page_last_taken;

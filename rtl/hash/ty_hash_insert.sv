@@ -4,7 +4,7 @@ module ty_hash_insert
   import ty_pta_pkg::*;
   import ty_hash_pkg::*;
 #(
-    parameter int unsigned WBUF_DEPTH = 8,
+    parameter int unsigned WBUF_DEPTH = 16,
     parameter int unsigned RSP_DEPTH  = 8
 ) (
     input logic i_clk,
@@ -45,67 +45,111 @@ module ty_hash_insert
     output logic                          o_new_voxel
 );
 
-  localparam int unsigned WBUF_W = $clog2(WBUF_DEPTH);
   localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = 3;
 
-  // Stage A: request, memory read
-  logic                          a_valid_r;
-  hash_op_e                      a_op_r;
-  voxel_key_t                    a_key_r;
-  bucket_idx_t [HASH_TABLES-1:0] a_bucket_r;
+  typedef logic [RAMS-1:0] ram_mask_t;
+
+  function automatic ram_mask_t reads_of(bucket_idx_t [HASH_TABLES-1:0] buckets);
+    ram_mask_t mask;
+    mask = '0;
+    for (int t = 0; t < HASH_TABLES; t++) mask[ram_of(buckets[t])] = 1'b1;
+    return mask;
+  endfunction
+
+  // Stage Q: request registered, with the memories it reads in the next cycle
+  logic                                          q_valid_r;
+  hash_op_e                                      q_op_r;
+  voxel_key_t                                    q_key_r;
+  bucket_idx_t [HASH_TABLES-1:0]                 q_bucket_r;
+  ram_mask_t                                     q_reads_r;
+
+  // Stage A: memory read
+  logic                                          a_valid_r;
+  hash_op_e                                      a_op_r;
+  voxel_key_t                                    a_key_r;
+  bucket_idx_t [HASH_TABLES-1:0]                 a_bucket_r;
 
   // Stage B1: read data, merge with the buffer and stage C
-  logic                          b1_valid_r;
-  hash_op_e                      b1_op_r;
-  voxel_key_t                    b1_key_r;
-  bucket_idx_t [HASH_TABLES-1:0] b1_bucket_r;
-  logic        [HASH_TABLES-1:0] b1_written_r;
+  logic                                          b1_valid_r;
+  hash_op_e                                      b1_op_r;
+  voxel_key_t                                    b1_key_r;
+  bucket_idx_t [HASH_TABLES-1:0]                 b1_bucket_r;
+  logic        [HASH_TABLES-1:0]                 b1_written_r;
 
   // Stage B2: compare and update
-  logic                          b2_valid_r;
-  hash_op_e                      b2_op_r;
-  voxel_key_t                    b2_key_r;
-  bucket_idx_t [HASH_TABLES-1:0] b2_bucket_r;
-  bucket_t     [HASH_TABLES-1:0] b2_data_r;
-  logic        [HASH_TABLES-1:0] b2_same_r;
+  logic                                          b2_valid_r;
+  hash_op_e                                      b2_op_r;
+  voxel_key_t                                    b2_key_r;
+  bucket_idx_t [HASH_TABLES-1:0]                 b2_bucket_r;
+  bucket_t     [HASH_TABLES-1:0]                 b2_data_r;
+  logic        [HASH_TABLES-1:0]                 b2_same_r;
 
   // Stage C: updated bucket on its way into the buffer
-  logic                          c_valid_r;
-  logic                          c_table_r;
-  bucket_idx_t                   c_bucket_r;
-  bucket_t                       c_data_r;
+  logic                                          c_valid_r;
+  logic                                          c_table_r;
+  bucket_idx_t                                   c_bucket_r;
+  bucket_t                                       c_data_r;
 
-  // Write buffer
-  logic        [ WBUF_DEPTH-1:0] wb_valid_r;
-  bucket_idx_t [ WBUF_DEPTH-1:0] wb_bucket_r;
-  bucket_t     [ WBUF_DEPTH-1:0] wb_data_r;
+  // Write buffer and the writes chosen from it last cycle
+  logic        [ WBUF_DEPTH-1:0]                 wb_valid_r;
+  bucket_idx_t [ WBUF_DEPTH-1:0]                 wb_bucket_r;
+  bucket_t     [ WBUF_DEPTH-1:0]                 wb_data_r;
+  logic        [HASH_TABLES-1:0]                 dr_valid_r;
+  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] dr_pick_r;
+  bucket_idx_t [HASH_TABLES-1:0]                 dr_bucket_r;
+  bucket_t     [HASH_TABLES-1:0]                 dr_data;
 
-  logic                          ready_r;
-  logic                          full_r;
-  logic                          full_pulse_r;
-  logic                          stall_r;
-  logic                          clear;
-  logic                          accept;
+  logic                                          ready_r;
+  logic                                          full_r;
+  logic                                          full_pulse_r;
+  logic                                          stall_r;
+  logic                                          clear;
+  logic                                          accept;
 
   assign clear  = i_flush || i_clear;
   assign accept = i_req_valid && ready_r;
+
+  // Stage Q
+  bucket_idx_t [HASH_TABLES-1:0] req_bucket;
+
+  always_comb begin
+    for (int t = 0; t < HASH_TABLES; t++) req_bucket[t] = bucket_of(i_req.key, t[0]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      q_valid_r <= 1'b0;
+      q_reads_r <= '0;
+    end else begin
+      q_valid_r <= accept;
+      q_reads_r <= accept ? reads_of(req_bucket) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      q_op_r     <= i_req.op;
+      q_key_r    <= i_req.key;
+      q_bucket_r <= req_bucket;
+    end
+  end
 
   // Stage A
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       a_valid_r <= 1'b0;
     end else begin
-      a_valid_r <= accept;
+      a_valid_r <= q_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      a_op_r  <= i_req.op;
-      a_key_r <= i_req.key;
-      for (int t = 0; t < HASH_TABLES; t++) a_bucket_r[t] <= bucket_of(i_req.key, t[0]);
+    if (q_valid_r) begin
+      a_op_r     <= q_op_r;
+      a_key_r    <= q_key_r;
+      a_bucket_r <= q_bucket_r;
     end
   end
 
@@ -127,12 +171,13 @@ module ty_hash_insert
     end
   end
 
-  // Merge: stage C first, then the buffer, then memory if written in this build
+  // Merge: stage C first, then the buffer, the writes in progress, and memory if written
   bucket_t [HASH_TABLES-1:0] b1_merged;
 
   always_comb begin
     for (int t = 0; t < HASH_TABLES; t++) begin
       b1_merged[t] = b1_written_r[t] ? i_ram_rdata[ram_of(b1_bucket_r[t])] : '0;
+      if (dr_valid_r[t] && dr_bucket_r[t] == b1_bucket_r[t]) b1_merged[t] = dr_data[t];
       for (int i = 0; i < WBUF_DEPTH; i++) begin
         if (wb_valid_r[i] && wb_bucket_r[i] == b1_bucket_r[t]) b1_merged[t] = wb_data_r[i];
       end
@@ -323,47 +368,59 @@ module ty_hash_insert
       .o_count(rsp_count)
   );
 
-  // Drain: two entries a cycle into memories that stage A does not read
-  ram_idx_t [HASH_TABLES-1:0] read_ram;
-  logic [WBUF_DEPTH-1:0] eligible;
-  logic [WBUF_DEPTH-1:0] eligible2;
-  logic [WBUF_DEPTH-1:0] drain;
-  logic drain1_valid;
-  logic drain2_valid;
-  logic [WBUF_W-1:0] drain1;
-  logic [WBUF_W-1:0] drain2;
+  // Drain: one entry a cycle for each choice table, whose memories never meet. The entry is
+  // chosen now and written next cycle straight from the buffer, so an entry whose memory
+  // stage Q will read next cycle waits. A read in this cycle misses the write, so B1 merges
+  // the written entry as well.
+  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] eligible;
+  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] pick;
+  logic        [HASH_TABLES-1:0]                 pick_valid;
+  bucket_idx_t [HASH_TABLES-1:0]                 pick_bucket;
+  logic        [ WBUF_DEPTH-1:0]                 drain;
 
   always_comb begin
-    for (int t = 0; t < HASH_TABLES; t++) read_ram[t] = ram_of(a_bucket_r[t]);
-    for (int i = 0; i < WBUF_DEPTH; i++) begin
-      eligible[i] = wb_valid_r[i] && !(a_valid_r && (ram_of(wb_bucket_r[i]) == read_ram[0] ||
-                                                     ram_of(wb_bucket_r[i]) == read_ram[1]));
-    end
-
-    drain1_valid = 1'b0;
-    drain1 = '0;
-    for (int i = WBUF_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
-        drain1_valid = 1'b1;
-        drain1 = WBUF_W'(i);
-      end
-    end
-
-    for (int i = 0; i < WBUF_DEPTH; i++) begin
-      eligible2[i] = eligible[i] && (ram_of(wb_bucket_r[i]) != ram_of(wb_bucket_r[drain1]));
-    end
-    drain2_valid = 1'b0;
-    drain2 = '0;
-    for (int i = WBUF_DEPTH - 1; i >= 0; i--) begin
-      if (eligible2[i]) begin
-        drain2_valid = 1'b1;
-        drain2 = WBUF_W'(i);
-      end
-    end
-
     drain = '0;
-    if (drain1_valid) drain[drain1] = 1'b1;
-    if (drain2_valid) drain[drain2] = 1'b1;
+    for (int t = 0; t < HASH_TABLES; t++) begin
+      for (int i = 0; i < WBUF_DEPTH; i++) begin
+        eligible[t][i] = wb_valid_r[i] && (table_of(wb_bucket_r[i]) == t[0]) &&
+            !q_reads_r[ram_of(wb_bucket_r[i])];
+      end
+      pick[t] = eligible[t] & (~eligible[t] + 1'b1);
+      pick_valid[t] = |eligible[t];
+      pick_bucket[t] = '0;
+      for (int i = 0; i < WBUF_DEPTH; i++) begin
+        if (pick[t][i]) pick_bucket[t] |= wb_bucket_r[i];
+      end
+      drain |= pick[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      dr_valid_r <= '0;
+    end else begin
+      dr_valid_r <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < HASH_TABLES; t++) begin
+      if (pick_valid[t]) begin
+        dr_pick_r[t]   <= pick[t];
+        dr_bucket_r[t] <= pick_bucket[t];
+      end
+    end
+  end
+
+  // Data of the entries being written, zero when idle because the memory ports are OR-ed.
+  // A slot freed last cycle is refilled at the earliest at the end of this one.
+  always_comb begin
+    for (int t = 0; t < HASH_TABLES; t++) begin
+      dr_data[t] = '0;
+      for (int i = 0; i < WBUF_DEPTH; i++) begin
+        if (dr_valid_r[t] && dr_pick_r[t][i]) dr_data[t] |= wb_data_r[i];
+      end
+    end
   end
 
   // Memory ports
@@ -374,21 +431,17 @@ module ty_hash_insert
     for (int r = 0; r < RAMS; r++) o_ram_wdata[r] = '0;
     if (a_valid_r) begin
       for (int t = 0; t < HASH_TABLES; t++) begin
-        o_ram_en[read_ram[t]]   = 1'b1;
-        o_ram_addr[read_ram[t]] = addr_of(a_bucket_r[t]);
+        o_ram_en[ram_of(a_bucket_r[t])]   = 1'b1;
+        o_ram_addr[ram_of(a_bucket_r[t])] = addr_of(a_bucket_r[t]);
       end
     end
-    if (drain1_valid) begin
-      o_ram_en[ram_of(wb_bucket_r[drain1])]    = 1'b1;
-      o_ram_we[ram_of(wb_bucket_r[drain1])]    = 1'b1;
-      o_ram_addr[ram_of(wb_bucket_r[drain1])]  = addr_of(wb_bucket_r[drain1]);
-      o_ram_wdata[ram_of(wb_bucket_r[drain1])] = wb_data_r[drain1];
-    end
-    if (drain2_valid) begin
-      o_ram_en[ram_of(wb_bucket_r[drain2])]    = 1'b1;
-      o_ram_we[ram_of(wb_bucket_r[drain2])]    = 1'b1;
-      o_ram_addr[ram_of(wb_bucket_r[drain2])]  = addr_of(wb_bucket_r[drain2]);
-      o_ram_wdata[ram_of(wb_bucket_r[drain2])] = wb_data_r[drain2];
+    for (int r = 0; r < RAMS; r++) o_ram_wdata[r] = dr_data[table_of_ram(ram_idx_t'(r))];
+    for (int t = 0; t < HASH_TABLES; t++) begin
+      if (dr_valid_r[t]) begin
+        o_ram_en[ram_of(dr_bucket_r[t])]   = 1'b1;
+        o_ram_we[ram_of(dr_bucket_r[t])]   = 1'b1;
+        o_ram_addr[ram_of(dr_bucket_r[t])] = addr_of(dr_bucket_r[t]);
+      end
     end
   end
 
@@ -431,13 +484,14 @@ module ty_hash_insert
   assign o_mark_valid  = c_valid_r;
   assign o_mark_bucket = c_bucket_r;
 
-  // Accept only with room for every request in flight and one more
+  // Accept only with room for every request in flight, the one taken now and one more
   logic [STAGE_CNT_W-1:0] in_flight;
   logic [ WBUF_CNT_W-1:0] wb_used;
 
   always_comb begin
-    in_flight = STAGE_CNT_W'(a_valid_r) + STAGE_CNT_W'(b1_valid_r) + STAGE_CNT_W'(b2_valid_r);
-    wb_used   = '0;
+    in_flight = STAGE_CNT_W'(q_valid_r) + STAGE_CNT_W'(a_valid_r) + STAGE_CNT_W'(b1_valid_r) +
+        STAGE_CNT_W'(b2_valid_r);
+    wb_used = '0;
     for (int i = 0; i < WBUF_DEPTH; i++) wb_used += WBUF_CNT_W'(wb_valid_r[i]);
   end
 
@@ -455,7 +509,8 @@ module ty_hash_insert
 
   assign o_req_ready = ready_r;
   assign o_evt_stall = stall_r;
-  assign o_idle = !a_valid_r && !b1_valid_r && !b2_valid_r && !c_valid_r && !(|wb_valid_r);
+  assign o_idle = !q_valid_r && !a_valid_r && !b1_valid_r && !b2_valid_r && !c_valid_r &&
+      !(|wb_valid_r) && !(|dr_valid_r);
 
 `ifndef SYNTHESIS
   // Request held until taken
@@ -485,8 +540,21 @@ module ty_hash_insert
 
   // No memory is read and written in one cycle
   a_no_read_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    a_valid_r |-> !o_ram_we[read_ram[0]] && !o_ram_we[read_ram[1]]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> !o_ram_we[ram_of(
+      a_bucket_r[0]
+  )] && !o_ram_we[ram_of(
+      a_bucket_r[1]
+  )]);
+
+  // A write names the entry chosen for it
+  for (genvar t = 0; t < HASH_TABLES; t++) begin : g_drain_assert
+    a_drain_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) dr_valid_r[t] |-> $onehot(
+        dr_pick_r[t]
+    ) && table_of(
+        dr_bucket_r[t]
+    ) == t[0]);
+  end
 
   // Ways fill in order
   a_ways_in_order :

@@ -119,15 +119,44 @@ module ty_hash_lookup
     end
   end
 
+  // Read stage: keys and buckets registered, so the memories and the written flags see flops
+  logic                                                  rd_active_r;
+  logic                                                  rd_last_r;
+  issue_t                                                rd_cycle_r;
+  logic                                                  rd_buf_r;
+  logic       [LANES-1:0]                                rd_valid_r;
+  voxel_key_t [LANES-1:0]                                rd_key_r;
+  logic       [LANES-1:0][HASH_TABLES-1:0][BUCKET_W-1:0] rd_bucket_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rd_active_r <= 1'b0;
+      rd_last_r   <= 1'b0;
+    end else begin
+      rd_active_r <= issuing_r;
+      rd_last_r   <= last_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issuing_r) begin
+      rd_cycle_r  <= cycle_r;
+      rd_buf_r    <= buf_r;
+      rd_valid_r  <= lane_valid;
+      rd_key_r    <= lane_key;
+      rd_bucket_r <= lane_bucket;
+    end
+  end
+
   // Memory reads: the lanes sit in four different banks
   always_comb begin
     o_ram_en   = '0;
     o_ram_addr = '0;
     for (int c = 0; c < LANES; c++) begin
-      if (lane_valid[c]) begin
+      if (rd_active_r && rd_valid_r[c]) begin
         for (int t = 0; t < HASH_TABLES; t++) begin
-          o_ram_en[ram_of(lane_bucket[c][t])]   = 1'b1;
-          o_ram_addr[ram_of(lane_bucket[c][t])] = addr_of(lane_bucket[c][t]);
+          o_ram_en[ram_of(rd_bucket_r[c][t])]   = 1'b1;
+          o_ram_addr[ram_of(rd_bucket_r[c][t])] = addr_of(rd_bucket_r[c][t]);
         end
       end
     end
@@ -148,21 +177,21 @@ module ty_hash_lookup
       cmp_active_r <= 1'b0;
       cmp_last_r   <= 1'b0;
     end else begin
-      cmp_active_r <= issuing_r;
-      cmp_last_r   <= last_issue;
+      cmp_active_r <= rd_active_r;
+      cmp_last_r   <= rd_active_r && rd_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issuing_r) begin
-      cmp_cycle_r  <= cycle_r;
-      cmp_buf_r    <= buf_r;
-      cmp_valid_r  <= lane_valid;
-      cmp_key_r    <= lane_key;
-      cmp_bucket_r <= lane_bucket;
+    if (rd_active_r) begin
+      cmp_cycle_r  <= rd_cycle_r;
+      cmp_buf_r    <= rd_buf_r;
+      cmp_valid_r  <= rd_valid_r;
+      cmp_key_r    <= rd_key_r;
+      cmp_bucket_r <= rd_bucket_r;
       for (int c = 0; c < LANES; c++) begin
         for (int t = 0; t < HASH_TABLES; t++) begin
-          cmp_written_r[c][t] <= i_written[lane_bucket[c][t]];
+          cmp_written_r[c][t] <= i_written[rd_bucket_r[c][t]];
         end
       end
     end

@@ -86,6 +86,14 @@ package ty_hash_pkg;
     return bucket[HASH_ROW_W-1:HASH_SUB_W];
   endfunction
 
+  function automatic logic table_of(bucket_idx_t bucket);
+    return bucket[HASH_ROW_W];
+  endfunction
+
+  function automatic logic table_of_ram(ram_idx_t ram);
+    return ram[HASH_SUB_W];
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pages of a voxel, ceil(count / 8)

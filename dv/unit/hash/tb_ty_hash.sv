@@ -145,10 +145,15 @@ module tb_ty_hash;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic reset_unit();
+  // Hold reset for four cycles; what the caller drives next lands in the first cycle after it
+  task automatic reset_release();
     rst_n <= 1'b0;
     tick(4);
     rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_unit();
+    reset_release();
     tick(1);
   endtask
 
@@ -171,9 +176,11 @@ module tb_ty_hash;
     tick(1);
   endtask
 
-  // Drive a request stream and check responses in order
+  // Drive a request stream and check responses in order; with at_once the first request is
+  // valid in the current cycle
   task automatic run_requests(input hash_req_t reqs[$], input int unsigned expect_rsp[$],
-                              input int valid_pct, input int rsp_pct, output longint cycles);
+                              input int valid_pct, input int rsp_pct, input bit at_once,
+                              output longint cycles);
     int sent;
     int got;
     int idle;
@@ -188,9 +195,11 @@ module tb_ty_hash;
     full_before = full_pulses;
     fork
       begin : drive
-        req_valid <= 1'b0;
+        req_valid <= at_once;
+        req       <= reqs[0];
         while (sent < reqs.size()) begin
           tick(1);
+          if (req_valid && first < 0) first = cycle;
           if (req_valid && req_ready) begin
             sent++;
             last = cycle;
@@ -203,7 +212,6 @@ module tb_ty_hash;
             if (sent < reqs.size() && ($urandom_range(99) < valid_pct)) begin
               req_valid <= 1'b1;
               req       <= reqs[sent];
-              if (first < 0) first = cycle;
             end else begin
               req_valid <= 1'b0;
             end
@@ -238,7 +246,7 @@ module tb_ty_hash;
 
   // Insert a point stream through the count pass; returns 0 if the model filled up
   task automatic count_pass(input voxel_key_t keys[$], input int valid_pct, input int rsp_pct,
-                            output bit model_full, output longint cycles);
+                            input bit at_once, output bit model_full, output longint cycles);
     hash_req_t   reqs        [$];
     int unsigned ranks       [$];
     int unsigned rank;
@@ -252,7 +260,7 @@ module tb_ty_hash;
         else model_full = 1;
       end
     end
-    run_requests(reqs, ranks, valid_pct, rsp_pct, cycles);
+    run_requests(reqs, ranks, valid_pct, rsp_pct, at_once, cycles);
     check((full_pulses - full_before) == int'(model_full), $sformatf(
           "TABLE_FULL pulses %0d, model full %0d", full_pulses - full_before, model_full));
     if (!model_full) begin
@@ -348,7 +356,7 @@ module tb_ty_hash;
       reqs.push_back('{op: HOP_PLACE, key: keys[i]});
       bases.push_back(base);
     end
-    run_requests(reqs, bases, 90, 80, cycles);
+    run_requests(reqs, bases, 90, 80, 0, cycles);
   endtask
 
   // Attention job: queries in, records and page beats checked
@@ -512,7 +520,7 @@ module tb_ty_hash;
     end
     req_valid <= 1'b0;
     rsp_ready <= 1'b1;
-    if (by_reset) reset_unit();
+    if (by_reset) reset_release();
     else pulse_flush();
   endtask
 
@@ -539,7 +547,7 @@ module tb_ty_hash;
     dist_done   <= 1'b0;
     exp_ready   <= 1'b1;
     page_ready  <= 1'b1;
-    if (by_reset) reset_unit();
+    if (by_reset) reset_release();
     else pulse_flush();
   endtask
 
@@ -564,16 +572,9 @@ module tb_ty_hash;
     end
   endfunction
 
-  // Full build: count pass, table check, walk, base check, placement
-  task automatic build_and_check(input string name, input voxel_key_t keys[$],
-                                 input int unsigned shift, input int unsigned pool,
-                                 input int valid_pct, input int rsp_pct, output longint cycles);
-    bit model_full;
+  // Table check, walk, base check and placement after a count pass
+  task automatic finish_build(input string name, input voxel_key_t keys[$]);
     voxel_key_t uniq[$];
-    $display("[%0d] build %s: %0d points", cycle, name, keys.size());
-    start_build(shift, pool);
-    count_pass(keys, valid_pct, rsp_pct, model_full, cycles);
-    check(!model_full, {name, ": model table full"});
     check_table(0);
     run_walk();
     check_table(1);
@@ -581,6 +582,34 @@ module tb_ty_hash;
     place_pass(uniq);
     $display("[%0d] build %s: %0d voxels, %0d pages, %0d stash, errors %0d", cycle, name,
              model.voxels, model.total_pages, model.stash_used, errors);
+  endtask
+
+  // Full build: count pass, table check, walk, base check, placement
+  task automatic build_and_check(input string name, input voxel_key_t keys[$],
+                                 input int unsigned shift, input int unsigned pool,
+                                 input int valid_pct, input int rsp_pct, output longint cycles);
+    bit model_full;
+    $display("[%0d] build %s: %0d points", cycle, name, keys.size());
+    start_build(shift, pool);
+    count_pass(keys, valid_pct, rsp_pct, 0, model_full, cycles);
+    check(!model_full, {name, ": model table full"});
+    finish_build(name, keys);
+  endtask
+
+  // Build straight out of reset: the first insert is valid in the first cycle after it, with
+  // no clear, because reset leaves the table empty
+  task automatic build_from_reset(input string name, input voxel_key_t keys[$]);
+    bit     model_full;
+    longint cycles;
+    $display("[%0d] build %s: %0d points, first insert in the first cycle after reset", cycle,
+             name, keys.size());
+    cfg.opcode     <= OP_BUILD;
+    cfg.edge_exp   <= '0;
+    cfg.pool_pages <= PAGE_W'(20000);
+    model.clear();
+    count_pass(keys, 100, 100, 1, model_full, cycles);
+    check(!model_full, {name, ": model table full"});
+    finish_build(name, keys);
   endtask
 
   // Keys that share one bank and both buckets
@@ -671,7 +700,7 @@ module tb_ty_hash;
     same_pair_keys(7, 1, 26, scene);
     $display("[%0d] build table full: %0d points", cycle, scene.size());
     start_build(0, 1000);
-    count_pass(scene, 100, 100, filled, elapsed);
+    count_pass(scene, 100, 100, 0, filled, elapsed);
     check(filled, "table full: the model did not fill");
     pulse_flush();
 
@@ -685,6 +714,8 @@ module tb_ty_hash;
     build_and_check("after flush", scene, 0, 1000, 100, 100, elapsed);
     abandon_build(scene, 33, 1);
     build_and_check("after reset", scene, 0, 1000, 90, 90, elapsed);
+    abandon_build(scene, 52, 1);
+    build_from_reset("insert at reset release", scene);
 
     // Random scene: ground plane, boxes and dense clusters
     scene.delete();
@@ -704,6 +735,7 @@ module tb_ty_hash;
     build_and_check("random rate", scene, 2, 20000, 100, 100, elapsed);
     $display("[%0d] insert rate, random stream: %0d inserts in %0d cycles, %.3f a cycle", cycle,
              scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
+    check(elapsed == longint'(scene.size()), "random stream: fewer than one insert a cycle");
 
     // Same scene with gaps and response backpressure
     build_and_check("random backpressure", scene, 2, 20000, 70, 60, elapsed);
@@ -741,6 +773,7 @@ module tb_ty_hash;
     build_and_check("single bank", scene, 0, 20000, 100, 100, elapsed);
     $display("[%0d] insert rate, single-bank stream: %0d inserts in %0d cycles, %.3f a cycle",
              cycle, scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
+    check(elapsed == longint'(scene.size()), "single-bank stream: fewer than one insert a cycle");
 
     // Grid edges and capped groups
     scene.delete();
@@ -796,19 +829,25 @@ module tb_ty_hash;
     $display("[%0d] lookahead pass done, lookahead reached %0d, errors %0d", cycle, most_ahead,
              errors);
 
+    // Reset in mid-attention empties the table; a job starts in the first cycle after it
+    abandon_attn(query_list, 41, 1);
+    model.clear();
+    attn_pass(query_list, 0, 80, 80, 10, elapsed);
+    $display("[%0d] attention after reset done, errors %0d", cycle, errors);
+
     // Pool overflow: one page short, then exactly enough
     scene.delete();
     for (int i = 0; i < 200; i++) begin
       scene.push_back(make_key($urandom_range(30), $urandom_range(30), 0));
     end
     start_build(0, 0);
-    count_pass(scene, 100, 100, filled, elapsed);
+    count_pass(scene, 100, 100, 0, filled, elapsed);
     cfg.pool_pages <= PAGE_W'(model.walk() - 1);
     tick(1);
     run_walk();
     check(walk_overflow, "pool one page short did not overflow");
     start_build(0, 0);
-    count_pass(scene, 100, 100, filled, elapsed);
+    count_pass(scene, 100, 100, 0, filled, elapsed);
     cfg.pool_pages <= PAGE_W'(model.walk());
     tick(1);
     run_walk();
@@ -833,8 +872,8 @@ module tb_ty_hash;
     check(real'(elapsed) / real'(query_list.size()) <= 16.0,
           "expansion slower than 16 cycles a query");
 
-    $display("tb_ty_hash: %0d checks, %0d errors, %0d stall cycles, lookahead reached %0d",
-             checks, errors, stall_cycles, most_ahead);
+    $display("tb_ty_hash: %0d checks, %0d errors, %0d stall cycles, lookahead reached %0d", checks,
+             errors, stall_cycles, most_ahead);
     check(most_ahead == LOOKAHEAD, "lookahead limit never reached");
     if (errors != 0) $error("tb_ty_hash: FAILED");
     else $display("tb_ty_hash: PASSED");
