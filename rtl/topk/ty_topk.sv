@@ -27,95 +27,115 @@ module ty_topk
 
   localparam int unsigned DIST_BLK_W = $bits(dist_blk_t);
   localparam int unsigned INFO_CNT_W = $clog2(QUERY_SLOTS + 1);
-  localparam int unsigned PAIR_CNT_W = $clog2(PAIR_DEPTH + 1);
 
   // Job shape
-  logic                                             k32;
-  logic        [      SEL_CNT_W:0]                  k_count;
+  logic                                           k32;
+  logic        [    SEL_CNT_W:0]                  k_count;
 
   // Schedule
-  logic        [      PHASE_W-1:0]                  phase_r;
-  logic                                             pair_phase;
-  logic                                             list_phase;
+  logic        [    PHASE_W-1:0]                  phase_r;
+  logic                                           pair_phase;
+  logic                                           list_phase;
 
   // Input
-  logic                                             in_ready;
-  logic                                             in_valid;
-  dist_blk_t                                        in_blk;
-  logic                                             accept;
-  logic                                             take;
-  logic        [  QUERY_CNT_W-1:0]                  inflight_r;
-  logic        [  QUERY_CNT_W-1:0]                  inflight_nxt;
-  logic                                             room_r;
-  tag_t                                             in_tag_r;
-  logic        [  BLOCK_CNT_W-1:0]                  blk_found;
-  logic        [   CAND_CNT_W-1:0]                  found_sum;
-  logic                                             capped_sum;
-  logic        [   CAND_CNT_W-1:0]                  found_acc_r;
-  logic                                             capped_acc_r;
+  logic                                           in_ready;
+  logic                                           in_valid;
+  dist_blk_t                                      in_blk;
+  logic                                           accept;
+  logic                                           take;
+  logic        [QUERY_CNT_W-1:0]                  inflight_r;
+  logic        [QUERY_CNT_W-1:0]                  inflight_nxt;
+  logic                                           room_r;
+  tag_t                                           in_tag_r;
+  logic        [BLOCK_CNT_W-1:0]                  blk_found;
+  logic        [ CAND_CNT_W-1:0]                  found_sum;
+  logic                                           capped_sum;
+  logic        [ CAND_CNT_W-1:0]                  found_acc_r;
+  logic                                           capped_acc_r;
 
   // Query information, in order
-  logic                                             info_push;
-  query_info_t                                      info_in;
-  logic                                             info_ready;
-  logic                                             info_valid;
-  query_info_t                                      info;
-  logic        [   INFO_CNT_W-1:0]                  info_count;
+  logic                                           info_push;
+  query_info_t                                    info_in;
+  logic                                           info_ready;
+  logic                                           info_valid;
+  query_info_t                                    info;
+  logic        [ INFO_CNT_W-1:0]                  info_count;
 
   // Block sorter and pair builder
-  logic                                             sort_adv;
-  logic                                             sort_valid;
-  block_t                                           sort_ent;
-  blk_meta_t                                        sort_meta;
-  logic                                             sort_to_low;
-  logic                                             sort_completes;
-  logic                                             pair_issue;
-  logic                                             low_valid_r;
-  block_t                                           low_r;
-  tag_t                                             low_tag_r;
+  logic                                           sort_adv;
+  logic                                           sort_valid;
+  block_t                                         sort_ent;
+  blk_meta_t                                      sort_meta;
+  logic                                           sort_to_low;
+  logic                                           sort_completes;
+  logic                                           pair_issue;
+  logic                                           list_issue;
+  logic                                           blocks_issue;
+  logic                                           low_valid_r;
+  block_t                                         low_r;
+  tag_t                                           low_tag_r;
+  pair_seq_t                                      issue_seq_r;
 
   // Merge network
-  logic                                             net_valid;
-  list_t                                            net_a;
-  list_t                                            net_b;
-  tok_meta_t                                        net_meta;
-  logic                                             out_tok_valid;
-  list_t                                            out_tok_ent;
-  tok_meta_t                                        out_tok_meta;
+  logic                                           net_valid;
+  list_t                                          net_a;
+  list_t                                          net_b;
+  tok_meta_t                                      net_meta;
+  logic                                           out_tok_valid;
+  list_t                                          out_tok_ent;
+  tok_meta_t                                      out_tok_meta;
 
-  // Pair results
-  logic                                             pair_push;
-  pair_t                                            pair_in;
-  logic                                             pair_push_ready;
-  logic                                             pair_valid;
-  pair_t                                            pair_head;
-  logic                                             pair_pop;
-  logic        [   PAIR_CNT_W-1:0]                  pair_count;
-  logic        [PAIR_CREDIT_W-1:0]                  pair_credit_r;
+  // Pair slot
+  pair_op_e                                       pair_op;
+  logic                                           out_pair;
+  logic                                           out_fold_final;
+  logic                                           out_fold_part;
+  logic                                           hold_load;
+  logic                                           fold_return;
+  logic                                           fold_meet;
+  logic                                           emit_fold;
+  logic                                           fold_issue;
 
-  // Lists and fold
-  list_op_e                                         list_op;
-  logic                                             fold_load;
-  logic                                             fold_clear;
-  logic                                             emit;
-  logic                                             fold_valid_r;
-  list_t                                            fold_r;
-  tag_t                                             fold_tag_r;
-  tag_t                                             head_tag_r;
-  logic        [  QUERY_SLOTS-1:0]                  closed_r;
-  logic        [  QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_r;
-  logic                                             out_free;
+  // Pair waiting for its list slot
+  logic                                           hold_valid_r;
+  list_t                                          hold_r;
+  tag_t                                           hold_tag_r;
+  pair_seq_t                                      hold_seq_r;
+  logic                                           hold_pop;
+
+  // List slot and fold registers
+  list_op_e                                       list_op;
+  logic                                           emit_list;
+  logic                                           emit;
+  logic                                           fold1_load;
+  logic                                           fold2_load;
+  logic                                           fold1_valid_r;
+  list_t                                          fold1_r;
+  tag_t                                           fold1_tag_r;
+  logic                                           fold2_valid_r;
+  list_t                                          fold2_r;
+  logic                                           fold_part_r;
+  logic                                           fold_final;
+  tag_t                                           head_tag_r;
+  logic        [QUERY_SLOTS-1:0]                  sealed_r;
+  logic        [QUERY_SLOTS-1:0][ PAIR_SEQ_W-1:0] pending_r;
+  logic                                           head_closed;
+  logic        [QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_r;
+  logic                                           out_free;
 
   // Outputs
-  logic                                             sel_valid_r;
-  sel_t                                             sel_r;
-  logic                                             meta_valid_r;
-  rec_meta_t                                        meta_r;
-  sel_t                                             sel_nxt;
-  rec_meta_t                                        meta_nxt;
+  logic                                           sel_valid_r;
+  sel_t                                           sel_r;
+  logic                                           meta_valid_r;
+  rec_meta_t                                      meta_r;
+  sel_t                                           sel_nxt;
+  rec_meta_t                                      meta_nxt;
 
-  assign k32     = (i_cfg.k_log2_div8 == K_CODE_32);
-  assign k_count = (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
+  // Register the k code, because it selects operands across the whole network input
+  always_ff @(posedge i_clk) begin
+    k32     <= (i_cfg.k_log2_div8 == K_CODE_32);
+    k_count <= (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
+  end
 
   // Step through three pair and three list slots
   always_ff @(posedge i_clk) begin
@@ -227,15 +247,15 @@ module ty_topk
   // Pair blocks: the first waits in the low register, the second or a lone last block issues
   assign sort_to_low    = sort_valid && !low_valid_r && !sort_meta.last;
   assign sort_completes = sort_valid && (low_valid_r || sort_meta.last);
-  assign pair_issue     = sort_completes && pair_phase && (pair_credit_r != '0);
-  assign sort_adv       = !sort_valid || sort_to_low || pair_issue;
+  assign blocks_issue   = pair_issue || list_issue;
+  assign sort_adv       = !sort_valid || sort_to_low || blocks_issue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       low_valid_r <= 1'b0;
     end else if (sort_to_low) begin
       low_valid_r <= 1'b1;
-    end else if (pair_issue) begin
+    end else if (blocks_issue) begin
       low_valid_r <= 1'b0;
     end
   end
@@ -247,59 +267,111 @@ module ty_topk
     end
   end
 
-  // Credit for pair results, so that the pair FIFO never overflows
+  assign out_free = !sel_valid_r && !meta_valid_r;
+
+  // Decide the pair slot
+  always_comb begin
+    logic slot_open;
+
+    out_pair       = out_tok_valid && (out_tok_meta.kind == TOK_PAIR);
+    out_fold_final = out_tok_valid && (out_tok_meta.kind == TOK_FOLD) && out_tok_meta.last;
+    out_fold_part  = out_tok_valid && (out_tok_meta.kind == TOK_FOLD) && !out_tok_meta.last;
+    hold_load      = pair_phase && out_pair && !hold_valid_r && (out_tok_meta.seq == hold_seq_r);
+    fold_return    = pair_phase && out_fold_part && !fold1_valid_r;
+    fold_meet      = pair_phase && out_fold_part && fold1_valid_r;
+    emit_fold      = pair_phase && out_fold_final && out_free;
+    slot_open      = pair_phase && !(out_tok_valid && !hold_load && !fold_return && !emit_fold);
+    fold_issue     = slot_open && fold2_valid_r;
+    pair_issue     = slot_open && !fold2_valid_r && sort_completes;
+
+    if (fold_meet) begin
+      pair_op = POP_MEET;
+    end else if (pair_phase && !slot_open) begin
+      pair_op = POP_RECIRC;
+    end else if (fold_issue) begin
+      pair_op = POP_FOLD;
+    end else if (pair_issue) begin
+      pair_op = POP_BLOCKS;
+    end else begin
+      pair_op = POP_NONE;
+    end
+  end
+
+  // Sequence pairs so that they reach the hold register in issue order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      pair_credit_r <= PAIR_CREDIT_W'(PAIR_DEPTH);
+      issue_seq_r <= '0;
+      hold_seq_r  <= '0;
     end else begin
-      pair_credit_r <= pair_credit_r - PAIR_CREDIT_W'(pair_issue) + PAIR_CREDIT_W'(pair_pop);
+      if (pair_issue) issue_seq_r <= issue_seq_r + 1'b1;
+      if (hold_load) hold_seq_r <= hold_seq_r + 1'b1;
     end
   end
 
   // Decide the list slot
-  assign out_free = !sel_valid_r && !meta_valid_r;
-
   always_comb begin
     logic running;
-    logic pair_match;
-    logic folding;
+    logic hold_match;
+    logic head_done;
+    logic vacate;
 
     list_op    = LOP_NONE;
-    fold_load  = 1'b0;
-    fold_clear = 1'b0;
-    emit       = 1'b0;
+    emit_list  = 1'b0;
+    fold1_load = 1'b0;
+    fold2_load = 1'b0;
+    vacate     = 1'b0;
 
     running    = out_tok_valid && (out_tok_meta.kind == TOK_LIST);
-    pair_match = pair_valid && (pair_head.tag == out_tok_meta.tag);
-    folding    = running && (out_tok_meta.tag == head_tag_r) && closed_r[head_tag_r];
+    hold_match = hold_valid_r && (hold_tag_r == out_tok_meta.tag);
+    head_done  = running && (out_tok_meta.tag == head_tag_r) && head_closed;
+    list_issue = 1'b0;
 
     if (list_phase) begin
-      if (folding) begin
-        if (fold_valid_r) begin
-          list_op    = LOP_MERGE_FOLD;
-          fold_clear = 1'b1;
-        end else if (tokens_r[head_tag_r] == TOKEN_CNT_W'(1)) begin
-          if (out_free) begin
-            emit    = 1'b1;
-            list_op = pair_valid ? LOP_NEW : LOP_NONE;
-          end else begin
-            list_op = LOP_RECIRC;
-          end
+      if (running && hold_match) begin
+        list_op = LOP_MERGE_PAIR;
+      end else if (head_done && fold_part_r) begin
+        // The third list parks to meet the fold when it returns, or joins it if it is back
+        if (!fold1_valid_r) begin
+          fold1_load = 1'b1;
         end else begin
-          fold_load = 1'b1;
-          list_op   = pair_valid ? LOP_NEW : LOP_NONE;
+          fold2_load = 1'b1;
+        end
+        vacate = 1'b1;
+      end else if (head_done) begin
+        // Park two lists for a fold in a pair slot
+        if (tokens_r[head_tag_r] == TOKEN_CNT_W'(1)) begin
+          emit_list = out_free;
+          vacate    = out_free;
+          if (!out_free) list_op = LOP_RECIRC;
+        end else if (!fold1_valid_r) begin
+          fold1_load = 1'b1;
+          vacate     = 1'b1;
+        end else if (!fold2_valid_r) begin
+          fold2_load = 1'b1;
+          vacate     = 1'b1;
+        end else begin
+          list_op = LOP_RECIRC;
         end
       end else if (running) begin
-        list_op = pair_match ? LOP_MERGE_PAIR : LOP_RECIRC;
+        list_op = LOP_RECIRC;
       end else begin
-        list_op = pair_valid ? LOP_NEW : LOP_NONE;
+        vacate = 1'b1;
+      end
+      // An empty slot takes the waiting pair, or else starts a list from two sorted blocks. The
+      // blocks go only when no pair is on the way, so that no list overtakes an older pair.
+      if (vacate && hold_valid_r) begin
+        list_op = LOP_NEW;
+      end else if (vacate && sort_completes && (issue_seq_r == hold_seq_r)) begin
+        list_op    = LOP_BLOCKS;
+        list_issue = 1'b1;
       end
     end
   end
 
-  assign pair_pop = (list_op == LOP_NEW) || (list_op == LOP_MERGE_PAIR);
+  assign hold_pop = (list_op == LOP_NEW) || (list_op == LOP_MERGE_PAIR);
+  assign emit     = emit_list || emit_fold;
 
-  // Network operands: pairs on even phases, lists on odd phases
+  // Network operands
   always_comb begin
     list_t list_a;
     list_t list_b;
@@ -307,27 +379,34 @@ module ty_topk
     net_valid = 1'b0;
     net_a     = {MERGE_W{ENT_NONE}};
     net_b     = {MERGE_W{ENT_NONE}};
-    net_meta  = '{kind: TOK_NONE, tag: '0, last: 1'b0};
+    net_meta  = '{kind: TOK_NONE, tag: '0, last: 1'b0, seq: '0};
 
     list_a    = {MERGE_W{ENT_NONE}};
     list_b    = {MERGE_W{ENT_NONE}};
     unique case (list_op)
       LOP_NEW: begin
-        list_b = pair_head.ent;
+        list_b = hold_r;
       end
       LOP_MERGE_PAIR: begin
         list_a = out_tok_ent;
-        list_b = pair_head.ent;
-      end
-      LOP_MERGE_FOLD: begin
-        list_a = out_tok_ent;
-        list_b = fold_r;
+        list_b = hold_r;
       end
       LOP_RECIRC: begin
         list_a = out_tok_ent;
       end
+      LOP_BLOCKS: begin
+        list_a[BLOCK_W-1:0] = low_valid_r ? low_r : sort_ent;
+        if (low_valid_r) list_b[BLOCK_W-1:0] = sort_ent;
+      end
       default: ;
     endcase
+    if (fold_issue) begin
+      list_a = fold1_r;
+      list_b = fold2_r;
+    end else if (fold_meet) begin
+      list_a = out_tok_ent;
+      list_b = fold1_r;
+    end
 
     // Short lists keep only the lower half of each operand
     if (!k32) begin
@@ -337,17 +416,49 @@ module ty_topk
       end
     end
 
-    if (pair_issue) begin
-      net_valid = 1'b1;
-      net_a[BLOCK_W-1:0] = low_valid_r ? low_r : sort_ent;
-      if (low_valid_r) net_b[BLOCK_W-1:0] = sort_ent;
-      net_meta = '{kind: TOK_PAIR, tag: sort_meta.tag, last: sort_meta.last};
-    end else if (list_op != LOP_NONE) begin
-      net_valid = 1'b1;
-      net_a     = list_a;
-      net_b     = list_b;
-      net_meta  = '{kind: TOK_LIST, tag: (list_op == LOP_NEW) ? pair_head.tag : out_tok_meta.tag, last: 1'b0};
-    end
+    unique case (pair_op)
+      POP_BLOCKS: begin
+        net_valid = 1'b1;
+        net_a[BLOCK_W-1:0] = low_valid_r ? low_r : sort_ent;
+        if (low_valid_r) net_b[BLOCK_W-1:0] = sort_ent;
+        net_meta = '{
+            kind: TOK_PAIR,
+            tag: sort_meta.tag,
+            last: sort_meta.last,
+            seq: issue_seq_r
+        };
+      end
+      POP_FOLD: begin
+        net_valid = 1'b1;
+        net_a     = list_a;
+        net_b     = list_b;
+        net_meta  = '{kind: TOK_FOLD, tag: head_tag_r, last: fold_final, seq: '0};
+      end
+      POP_RECIRC: begin
+        net_valid = 1'b1;
+        net_a     = out_tok_ent;
+        net_meta  = out_tok_meta;
+      end
+      POP_MEET: begin
+        net_valid = 1'b1;
+        net_a     = list_a;
+        net_b     = list_b;
+        net_meta  = '{kind: TOK_FOLD, tag: head_tag_r, last: 1'b1, seq: '0};
+      end
+      default: begin
+        if (list_op != LOP_NONE) begin
+          net_valid     = 1'b1;
+          net_a         = list_a;
+          net_b         = list_b;
+          net_meta.kind = TOK_LIST;
+          unique case (list_op)
+            LOP_NEW:    net_meta.tag = hold_tag_r;
+            LOP_BLOCKS: net_meta.tag = sort_meta.tag;
+            default:    net_meta.tag = out_tok_meta.tag;
+          endcase
+        end
+      end
+    endcase
   end
 
   ty_topk_merge #(
@@ -365,65 +476,92 @@ module ty_topk
       .o_meta (out_tok_meta)
   );
 
-  // Pair results wait for their list slot
-  assign pair_push    = pair_phase && out_tok_valid && (out_tok_meta.kind == TOK_PAIR);
-  assign pair_in.ent  = out_tok_ent;
-  assign pair_in.tag  = out_tok_meta.tag;
-  assign pair_in.last = out_tok_meta.last;
-
-  ty_fifo #(
-      .DATA_W($bits(pair_t)),
-      .DEPTH (PAIR_DEPTH)
-  ) u_pairs (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_valid(pair_push),
-      .o_ready(pair_push_ready),
-      .i_data (pair_in),
-      .o_valid(pair_valid),
-      .i_ready(pair_pop),
-      .o_data (pair_head),
-      .o_count(pair_count)
-  );
-
-  // Fold register holds one list of the oldest query
+  // Hold one pair for its list slot; later pairs circle until it leaves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      fold_valid_r <= 1'b0;
-    end else if (fold_load) begin
-      fold_valid_r <= 1'b1;
-    end else if (fold_clear) begin
-      fold_valid_r <= 1'b0;
+      hold_valid_r <= 1'b0;
+    end else if (hold_load) begin
+      hold_valid_r <= 1'b1;
+    end else if (hold_pop) begin
+      hold_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fold_load) begin
-      fold_r     <= out_tok_ent;
-      fold_tag_r <= out_tok_meta.tag;
+    if (hold_load) begin
+      hold_r     <= out_tok_ent;
+      hold_tag_r <= out_tok_meta.tag;
     end
   end
 
-  // Query table: lists held and whether the last pair has been taken
+  // A fold of two out of three lists goes on to meet the third
+  assign fold_final = (tokens_r[head_tag_r] == TOKEN_CNT_W'(2));
+
+  // Fold registers hold lists of the oldest query
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fold1_valid_r <= 1'b0;
+      fold2_valid_r <= 1'b0;
+      fold_part_r   <= 1'b0;
+    end else begin
+      if (fold_issue && !fold_final && !fold_part_r) begin
+        fold_part_r <= 1'b1;
+      end else if (fold_meet || (fold_issue && fold_part_r)) begin
+        fold_part_r <= 1'b0;
+      end
+      if (fold1_load || fold_return) begin
+        fold1_valid_r <= 1'b1;
+      end else if (fold_issue || fold_meet) begin
+        fold1_valid_r <= 1'b0;
+      end
+      if (fold2_load) begin
+        fold2_valid_r <= 1'b1;
+      end else if (fold_issue) begin
+        fold2_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fold1_load || fold_return) begin
+      fold1_r     <= out_tok_ent;
+      fold1_tag_r <= out_tok_meta.tag;
+    end
+    if (fold2_load) fold2_r <= out_tok_ent;
+  end
+
+  // A query closes once its last blocks have issued and none of its pairs is still on the way
+  assign head_closed = sealed_r[head_tag_r] && (pending_r[head_tag_r] == '0);
+
+  // Query table: lists held, pairs on the way and whether the last blocks have issued
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       head_tag_r <= '0;
-      closed_r   <= '0;
+      sealed_r   <= '0;
+      pending_r  <= '0;
       tokens_r   <= '0;
     end else begin
       if (list_op == LOP_NEW) begin
-        tokens_r[pair_head.tag] <= tokens_r[pair_head.tag] + 1'b1;
+        tokens_r[hold_tag_r] <= tokens_r[hold_tag_r] + 1'b1;
       end
-      if (list_op == LOP_MERGE_FOLD) begin
+      if (list_issue) begin
+        tokens_r[sort_meta.tag] <= tokens_r[sort_meta.tag] + 1'b1;
+      end
+      if (fold_issue || fold_meet) begin
         tokens_r[head_tag_r] <= tokens_r[head_tag_r] - 1'b1;
       end
-      if (pair_pop && pair_head.last) begin
-        closed_r[pair_head.tag] <= 1'b1;
+      if (pair_issue) begin
+        pending_r[sort_meta.tag] <= pending_r[sort_meta.tag] + 1'b1;
+      end
+      if (hold_pop) begin
+        pending_r[hold_tag_r] <= pending_r[hold_tag_r] - 1'b1;
+      end
+      if (blocks_issue && sort_meta.last) begin
+        sealed_r[sort_meta.tag] <= 1'b1;
       end
       if (emit) begin
         tokens_r[head_tag_r] <= '0;
-        closed_r[head_tag_r] <= 1'b0;
+        sealed_r[head_tag_r] <= 1'b0;
         head_tag_r           <= head_tag_r + 1'b1;
       end
     end
@@ -435,9 +573,9 @@ module ty_topk
 
     capped_found   = (info.found < CAND_CNT_W'(k_count)) ? SEL_CNT_W'(info.found) : SEL_CNT_W'(k_count);
 
-    sel_nxt.qidx   = info.qidx;
-    sel_nxt.found  = info.found;
-    sel_nxt.n_sel  = capped_found;
+    sel_nxt.qidx = info.qidx;
+    sel_nxt.found = info.found;
+    sel_nxt.n_sel = capped_found;
     sel_nxt.capped = info.capped;
     for (int lane = 0; lane < MAX_K; lane++) begin
       sel_nxt.sel[lane] = ((SEL_CNT_W + 1)'(lane) < k_count) ? out_tok_ent[lane] : ENT_NONE;
@@ -499,14 +637,9 @@ module ty_topk
     o_meta_valid && !i_meta_ready |=> o_meta_valid && $stable(
       o_meta
   ));
-  a_pair_slot :
+  a_slot_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    out_tok_valid |-> (out_tok_meta.kind == (pair_phase ? TOK_PAIR : TOK_LIST)));
-  a_pair_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pair_push |-> pair_push_ready);
-  a_pair_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    pair_credit_r <= PAIR_CREDIT_W'(PAIR_DEPTH) && PAIR_CREDIT_W'(pair_count) <= PAIR_CREDIT_W'(PAIR_DEPTH) - pair_credit_r);
+    out_tok_valid |-> (pair_phase ? (out_tok_meta.kind inside {TOK_PAIR, TOK_FOLD}) : (out_tok_meta.kind == TOK_LIST)));
   a_info_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) info_push |-> info_ready);
   a_info_ready :
@@ -515,10 +648,24 @@ module ty_topk
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     sort_valid && low_valid_r |-> sort_meta.tag == low_tag_r);
   a_fold_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold_valid_r |-> fold_tag_r == head_tag_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold1_valid_r |-> fold1_tag_r == head_tag_r);
+  a_fold2_with_fold1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold2_valid_r |-> fold1_valid_r);
+  a_fold_returns_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold_return |-> !fold1_valid_r);
+  a_emit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(emit_fold && fold_issue));
   a_token_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_op == LOP_NEW |-> tokens_r[pair_head.tag] != '1);
+    list_op == LOP_NEW |-> tokens_r[hold_tag_r] != '1);
+  a_token_limit_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) list_issue |-> tokens_r[sort_meta.tag] != '1);
+  a_pairs_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    hold_load |-> out_tok_meta.seq == hold_seq_r);
+  a_pending_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    hold_pop |-> pending_r[hold_tag_r] != '0);
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) inflight_r <= QUERY_CNT_W'(QUERY_SLOTS));
 `endif
