@@ -301,13 +301,20 @@ module ty_attn
     end
   end
 
+  // Zero the rows of empty gather lanes, so their unwritten bank data never reaches a sum
+  logic [GATHER_POINTS-1:0][MAX_C-1:0][7:0] k_rows;
+
+  always_comb begin
+    for (int g = 0; g < GATHER_POINTS; g++) k_rows[g] = k_beat.valid[g] ? k_beat.row[g] : '0;
+  end
+
   // Operands of the shared lanes
   logic [ROW_KEYS-1:0][MAX_H-1:0][WEIGHT_W-1:0] av_w;
   logic [ROW_KEYS-1:0][MAX_C-1:0][         7:0] av_v;
 
   always_comb begin
     for (int b = 0; b < ROW_KEYS; b++) begin
-      av_v[b] = v_beat.row[slot_g[b]];
+      av_v[b] = slot_used[b] ? v_beat.row[slot_g[b]] : '0;
       for (int h = 0; h < MAX_H; h++) av_w[b][h] = slot_used[b] ? wrow.weight[b*MAX_H+h] : '0;
     end
   end
@@ -326,7 +333,7 @@ module ty_attn
       .i_qk_valid(qk_go),
       .i_qk_tag  (qk_tag),
       .i_q       (q_masked),
-      .i_k       (k_beat.row),
+      .i_k       (k_rows),
       .o_qk_valid(mac_qk_valid),
       .o_qk_tag  (mac_qk_tag),
       .o_logit   (mac_logit),
