@@ -52,6 +52,25 @@ module ty_kvc
 
   assign clear = i_flush || i_start;
 
+  // Hold every valid and ready output low while in reset
+  logic exp_ready;
+  logic page_in_ready;
+  logic fill_req_valid;
+  logic cand_valid;
+  logic sel_ready;
+  logic k_valid;
+  logic vreq_ready;
+  logic v_valid;
+
+  assign o_exp_ready      = i_rst_n && exp_ready;
+  assign o_page_ready     = i_rst_n && page_in_ready;
+  assign o_fill_req_valid = i_rst_n && fill_req_valid;
+  assign o_cand_valid     = i_rst_n && cand_valid;
+  assign o_sel_ready      = i_rst_n && sel_ready;
+  assign o_k_valid        = i_rst_n && k_valid;
+  assign o_vreq_ready     = i_rst_n && vreq_ready;
+  assign o_v_valid        = i_rst_n && v_valid;
+
   // Page entries from the expansion
   logic       page_valid;
   logic       page_ready;
@@ -64,7 +83,7 @@ module ty_kvc
       .i_rst_n(i_rst_n),
       .i_flush(clear),
       .i_valid(i_page_valid),
-      .o_ready(o_page_ready),
+      .o_ready(page_in_ready),
       .i_data (i_page),
       .o_valid(page_valid),
       .i_ready(page_ready),
@@ -89,7 +108,7 @@ module ty_kvc
       .i_rst_n     (i_rst_n),
       .i_clear     (clear),
       .i_exp_valid (i_exp_valid),
-      .o_exp_ready (o_exp_ready),
+      .o_exp_ready (exp_ready),
       .i_exp       (i_exp),
       .i_page_valid(page_valid),
       .o_page_ready(page_ready),
@@ -141,6 +160,8 @@ module ty_kvc
   );
 
   // Fills
+  logic     k_starved;
+  logic     v_starved;
   logic     fill_wr_valid;
   fill_wr_t fill_wr;
 
@@ -150,10 +171,11 @@ module ty_kvc
       .i_clear           (clear),
       .i_kv_addr         (i_cfg.kv_addr),
       .i_coord_addr      (i_cfg.coord_addr),
+      .i_hold            (k_starved || v_starved),
       .i_miss_valid      (miss_valid),
       .i_miss            (miss),
       .o_miss_room       (miss_room),
-      .o_req_valid       (o_fill_req_valid),
+      .o_req_valid       (fill_req_valid),
       .i_req_ready       (i_fill_req_ready),
       .o_req             (o_fill_req),
       .i_beat_valid      (i_fill_beat_valid),
@@ -223,7 +245,7 @@ module ty_kvc
       .o_coord_en   (coord_en),
       .o_coord_row  (coord_row),
       .i_coord_data (coord_data),
-      .o_cand_valid (o_cand_valid),
+      .o_cand_valid (cand_valid),
       .i_cand_ready (i_cand_ready),
       .o_cand       (o_cand)
   );
@@ -246,8 +268,8 @@ module ty_kvc
     end
   end
 
-  assign o_sel_ready  = k_job_ready && store_room;
-  assign o_vreq_ready = v_job_ready && store_valid;
+  assign sel_ready  = k_job_ready && store_room;
+  assign vreq_ready = v_job_ready && store_valid;
 
   ty_fifo #(
       .DATA_W($bits(gather_job_t)),
@@ -279,12 +301,13 @@ module ty_kvc
       .o_rd_en     (k_en),
       .o_rd_row    (k_row),
       .i_rd_data   (k_data),
-      .o_beat_valid(o_k_valid),
+      .o_beat_valid(k_valid),
       .i_beat_ready(i_k_ready),
       .o_beat      (o_k),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_done      ()                            // only the V pass retires queries
+      .o_done      (),                           // only the V pass retires queries
       /* verilator lint_on PINCONNECTEMPTY */
+      .o_starved   (k_starved)
   );
 
   ty_kvc_gather u_v_gather (
@@ -299,21 +322,22 @@ module ty_kvc
       .o_rd_en     (v_en),
       .o_rd_row    (v_row),
       .i_rd_data   (v_data),
-      .o_beat_valid(o_v_valid),
+      .o_beat_valid(v_valid),
       .i_beat_ready(i_v_ready),
       .o_beat      (o_v),
-      .o_done      (v_done)
+      .o_done      (v_done),
+      .o_starved   (v_starved)
   );
 
 `ifndef SYNTHESIS
   a_exp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    i_exp_valid && !o_exp_ready |=> i_exp_valid && $stable(
+    !clear && i_exp_valid && !o_exp_ready |=> i_exp_valid && $stable(
       i_exp
   ));
   a_sel_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    i_sel_valid && !o_sel_ready |=> i_sel_valid && $stable(
+    !clear && i_sel_valid && !o_sel_ready |=> i_sel_valid && $stable(
       i_sel
   ));
   a_vreq_oldest :
@@ -321,13 +345,24 @@ module ty_kvc
     i_vreq_valid && o_vreq_ready |-> i_vreq_qidx == kept_job.qidx);
   a_fill_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    o_fill_req_valid && !i_fill_req_ready |=> o_fill_req_valid && $stable(
+    !clear && o_fill_req_valid && !i_fill_req_ready |=> o_fill_req_valid && $stable(
       o_fill_req
   ));
   a_outputs_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !$past(
-      i_rst_n
-  ) |-> !o_fill_req_valid && !o_cand_valid && !o_k_valid && !o_v_valid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_exp_ready && !o_page_ready && !o_fill_req_valid
+    && !o_cand_valid && !o_sel_ready && !o_k_valid && !o_vreq_ready && !o_v_valid);
+
+  // Only reads abandoned by a flush may return to an idle fill tracker
+  logic flushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) flushed_r <= 1'b0;
+    else if (i_flush) flushed_r <= 1'b1;
+  end
+
+  a_beat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    i_fill_beat_valid |-> u_fill.busy_r[i_fill_beat.sub_id] || flushed_r);
 `endif
 
 endmodule

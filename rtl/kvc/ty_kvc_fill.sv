@@ -9,6 +9,7 @@ module ty_kvc_fill
     input logic  i_clear,
     input addr_t i_kv_addr,
     input addr_t i_coord_addr,
+    input logic  i_hold,
 
     input  logic      [1:0] i_miss_valid,
     input  fill_req_t [1:0] i_miss,
@@ -101,7 +102,7 @@ module ty_kvc_fill
   assign pick = queue_valid[1] && (pick_r || !queue_valid[0]);
   assign picked = queue_data[pick];
   assign out_free = !out_valid_r || i_req_ready;
-  assign start = out_free && !pending_r && (|queue_valid) && free_any;
+  assign start = out_free && !pending_r && (|queue_valid) && free_any && !i_hold;
   assign queue_pop[0] = start && !pick;
   assign queue_pop[1] = start && pick;
 
@@ -122,16 +123,46 @@ module ty_kvc_fill
     end
   end
 
+  // Register the bases, which hold still for the whole job
+  localparam int unsigned BLOCK_SHIFT = $clog2(COORD_BLOCK_BYTES);
+  localparam int unsigned BLOCK_TOP = BLOCK_SHIFT + PAGE_W;
+
+  addr_t                          kv_addr_r;
+  addr_t                          coord_addr_r;
+  logic  [AXI_ADDR_W-1:BLOCK_TOP] coord_high_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    kv_addr_r        <= i_kv_addr;
+    coord_addr_r     <= i_coord_addr;
+    coord_high_inc_r <= i_coord_addr[AXI_ADDR_W-1:BLOCK_TOP] + 1'b1;
+  end
+
+  // Form both queues' block addresses ahead of the pick, with the upper bits chosen by the
+  // carry of the page sum, to keep a long adder off the pick path
+  addr_t [1:0] coord_block;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      logic [PAGE_W:0] low;
+      low = {1'b0, coord_addr_r[BLOCK_TOP-1:BLOCK_SHIFT]} + {1'b0, queue_data[i].page};
+      coord_block[i] = {
+        low[PAGE_W] ? coord_high_inc_r : coord_addr_r[AXI_ADDR_W-1:BLOCK_TOP],
+        low[PAGE_W-1:0],
+        coord_addr_r[BLOCK_SHIFT-1:0]
+      };
+    end
+  end
+
   // Coordinate request first, then the page burst on the same ID
   always_ff @(posedge i_clk) begin
     if (out_free) begin
       if (pending_r) begin
-        out_r.addr   <= i_kv_addr + (addr_t'(pending_page_r) << $clog2(PAGE_BYTES));
+        out_r.addr   <= kv_addr_r + (addr_t'(pending_page_r) << $clog2(PAGE_BYTES));
         out_r.len    <= AXI_LEN_W'({pending_count_r, 2'b00} - 1'b1);
         out_r.sub_id <= RD_SUBID_W'(pending_id_r);
         out_page_r   <= 1'b1;
       end else begin
-        out_r.addr   <= i_coord_addr + (addr_t'(picked.page) << $clog2(COORD_BLOCK_BYTES));
+        out_r.addr   <= coord_block[pick];
         out_r.len    <= AXI_LEN_W'(picked.count > PAGE_CNT_W'(GATHER_POINTS));
         out_r.sub_id <= RD_SUBID_W'(free_id);
         out_page_r   <= 1'b0;
@@ -157,6 +188,7 @@ module ty_kvc_fill
   logic                      is_last;
   logic     [PAGE_POS_W-1:0] pos;
   logic     [    SLOT_W-1:0] beat_slot;
+  logic                      beat_take;
 
   assign beat_id = tracker_t'(i_beat.sub_id);
   assign beat_index = beat_r[beat_id];
@@ -169,6 +201,9 @@ module ty_kvc_fill
   assign page_index = 5'(beat_index - coord_beats);
   assign pos = page_index[2+:PAGE_POS_W];
 
+  // Drop beats of reads that a flush abandoned; their trackers are idle
+  assign beat_take = i_beat_valid && busy_r[beat_id];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       busy_r             <= '0;
@@ -176,11 +211,11 @@ module ty_kvc_fill
       o_coord_done_valid <= 1'b0;
       o_kv_done_valid    <= 1'b0;
     end else begin
-      o_wr_valid         <= i_beat_valid;
-      o_coord_done_valid <= i_beat_valid && is_coord && beat_index == coord_beats - 1'b1;
-      o_kv_done_valid    <= i_beat_valid && is_last;
+      o_wr_valid         <= beat_take;
+      o_coord_done_valid <= beat_take && is_coord && beat_index == coord_beats - 1'b1;
+      o_kv_done_valid    <= beat_take && is_last;
       if (start) busy_r[free_id] <= 1'b1;
-      if (i_beat_valid && is_last) busy_r[beat_id] <= 1'b0;
+      if (beat_take && is_last) busy_r[beat_id] <= 1'b0;
     end
   end
 
@@ -190,7 +225,7 @@ module ty_kvc_fill
       count_r[free_id] <= picked.count;
       beat_r[free_id]  <= '0;
     end
-    if (i_beat_valid) begin
+    if (beat_take) begin
       beat_r[beat_id]   <= beat_index + 1'b1;
       o_wr.kv           <= !is_coord;
       o_wr.bank         <= {bank_group(beat_slot, pos), page_index[1:0]};
@@ -220,13 +255,9 @@ module ty_kvc_fill
     o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       o_req
   ));
-  // Every beat has a tracker waiting for it, so no beat is ever refused
-  a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_beat_valid |-> busy_r[beat_id]);
   a_beat_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_beat_valid |-> i_beat.last == (is_last || beat_index == coord_beats - 1'b1));
+    beat_take |-> i_beat.last == (is_last || beat_index == coord_beats - 1'b1));
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) start |-> !busy_r[free_id]);
   a_count_range :

@@ -22,7 +22,8 @@ module ty_kvc_gather
     input  logic     i_beat_ready,
     output kv_beat_t o_beat,
 
-    output logic o_done
+    output logic o_done,
+    output logic o_starved
 );
 
   localparam int unsigned LANE_W = $clog2(GATHER_POINTS + 1);
@@ -84,7 +85,6 @@ module ty_kvc_gather
   assign last    = empty || SEL_CNT_W'(taken) == left_r;
   assign p_ready = !p_valid_r || out_free;
   assign issue   = active_r && p_ready && (empty || take[0]);
-  assign o_done  = issue && last;
   assign o_job_ready = !active_r;
 
   always_comb begin
@@ -125,6 +125,30 @@ module ty_kvc_gather
     end
   end
 
+  // Report the last read a cycle late, to keep the take chain off the query counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) o_done <= 1'b0;
+    else o_done <= issue && last;
+  end
+
+  // Count cycles lost to fill writes; a long wait holds back new fills
+  logic [STARVE_W-1:0] wait_r;
+  logic                bank_wait;
+
+  assign bank_wait = active_r && p_ready && !empty && i_kv_ready[ent_r[0].slot]
+                  && i_bank_busy[group[0]];
+  assign o_starved = wait_r == STARVE_W'(GATHER_PATIENCE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wait_r <= '0;
+    end else if (!bank_wait) begin
+      wait_r <= '0;
+    end else if (!o_starved) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
   // Result stage and output register
   assign out_free = !out_valid_r || i_beat_ready;
 
@@ -160,6 +184,18 @@ module ty_kvc_gather
   assign o_beat_valid = out_valid_r;
 
 `ifndef SYNTHESIS
+  // Once new fills are held back, the outstanding ones send at most four beats each to the
+  // K or the V banks of one bank group
+  int unsigned wait_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !bank_wait) wait_run_r <= 0;
+    else wait_run_r <= wait_run_r + 1;
+  end
+
+  a_bank_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    wait_run_r <= GATHER_PATIENCE + 4 * FILL_IDS + 2);
   a_beat_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(

@@ -193,13 +193,23 @@ module ty_kvc_group
     end
   end
 
-  assign o_rel_valid[0] = rd_valid_r;
-  assign o_rel_valid[1] = rd_valid_r && rd_two_r;
-  assign o_rel_slot[0]  = list_rd_data[0].slot;
-  assign o_rel_slot[1]  = list_rd_data[1].slot;
+  // Register the releases, because the slot state behind them is deep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_rel_valid <= '0;
+    end else begin
+      o_rel_valid[0] <= rd_valid_r;
+      o_rel_valid[1] <= rd_valid_r && rd_two_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rel_slot[0] <= list_rd_data[0].slot;
+    o_rel_slot[1] <= list_rd_data[1].slot;
+  end
 
   // Group and query bookkeeping
-  assign retire_group   = i_done && query_r[query_ret_r].group_last;
+  assign retire_group = i_done && query_r[query_ret_r].group_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

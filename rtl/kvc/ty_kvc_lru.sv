@@ -8,128 +8,281 @@ module ty_kvc_lru
     input logic i_rst_n,
     input logic i_clear,
 
-    input logic [1:0]             i_remove_valid,
-    input logic [1:0][SLOT_W-1:0] i_remove_slot,
-    input logic [2:0]             i_append_valid,
-    input logic [2:0][SLOT_W-1:0] i_append_slot,
+    input logic [1:0]                i_take_valid,
+    input logic [1:0][   SLOT_W-1:0] i_take_slot,
+    input logic [1:0][KVC_SLOTS-1:0] i_take_hit,
+    input logic [2:0]                i_append_valid,
+    input logic [2:0][   SLOT_W-1:0] i_append_slot,
 
-    output logic [1:0][SLOT_W-1:0] o_head,
-    output logic [LIST_COUNT_W-1:0] o_count
+    output logic                             o_unlink_room,
+    output logic [    FRONT-1:0]             o_front_valid,
+    output logic [    FRONT-1:0][SLOT_W-1:0] o_front_slot,
+    output logic [KVC_SLOTS-1:0]             o_free
 );
 
   // Node KVC_SLOTS is the sentinel, so the list is circular and has no end cases
   localparam int unsigned NODES = KVC_SLOTS + 1;
   localparam logic [NODE_W-1:0] SENTINEL = NODE_W'(KVC_SLOTS);
+  localparam int unsigned APPENDS = 3;
 
   typedef logic [NODE_W-1:0] node_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [KVC_SLOTS-1:0] slot_vec_t;
 
-  node_t                    next_r    [NODES];
-  node_t                    prev_r    [NODES];
-  node_t                    next_nxt  [NODES];
-  node_t                    prev_nxt  [NODES];
-  logic  [LIST_COUNT_W-1:0] count_r;
-  logic  [LIST_COUNT_W-1:0] count_nxt;
-  node_t                    head0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The sentinel bit of the second head is never needed, because a miss waits for two members
-  node_t                    head1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  node_t                   next_r              [NODES];
+  node_t                   prev_r              [NODES];
+  node_t                   next_nxt            [NODES];
+  node_t                   prev_nxt            [NODES];
 
-  // Unlink, then append at the tail, in port order
+  // Listed slots that no lookup has pinned since they were appended
+  slot_vec_t               listed_r;
+  slot_vec_t               listed_nxt;
+
+  // Front entries, already taken off the list
+  logic      [  FRONT-1:0] front_valid_r;
+  slot_t     [  FRONT-1:0] front_slot_r;
+  logic      [  FRONT-1:0] front_keep;
+  logic      [  FRONT-1:0] front_valid_nxt;
+  slot_t     [  FRONT-1:0] front_slot_nxt;
+
+  // Unlinks wait in one queue a lane and leave one a cycle
+  logic      [        1:0] unlink_push;
+  logic      [        1:0] unlink_room;
+  logic      [        1:0] unlink_valid;
+  slot_t     [        1:0] unlink_slot;
+  logic      [        1:0] unlink_pop;
+  logic                    unlink_pick_r;
+  logic                    unlink_pick;
+  logic                    unlink_any;
+  logic                    unlink_next_valid_r;
+  slot_t                   unlink_next_r;
+
+  node_t                   head;
+  logic                    pop;
+  logic                    pop_keep;
+  logic                    rm_valid;
+  node_t                   rm_node;
+  node_t                   rm_prev;
+  node_t                   rm_next;
+  node_t                   tail;
+  node_t     [APPENDS-1:0] ap_prev;
+  node_t     [APPENDS-1:0] ap_next;
+
+  // Stage the next unlink in a register, one a cycle from the two queues
+  assign unlink_any = |unlink_valid;
+  assign unlink_pick = unlink_valid[1] && (unlink_pick_r || !unlink_valid[0]);
+  assign unlink_pop = {unlink_any && unlink_pick, unlink_any && !unlink_pick};
+
+  // Take one slot off the list a cycle: the staged unlink, else the head into a free front entry
+  assign head = next_r[SENTINEL];
+  assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && head != SENTINEL;
+  assign rm_valid = unlink_next_valid_r || pop;
+  assign rm_node = unlink_next_valid_r ? {1'b0, unlink_next_r} : head;
+  assign rm_prev = prev_r[rm_node];
+  assign rm_next = next_r[rm_node];
+
+  // Append behind the tail that remains after the removal, in port order
+  assign tail = (rm_valid && rm_next == SENTINEL) ? rm_prev : prev_r[SENTINEL];
+
   always_comb begin
-    node_t pred;
-    node_t succ;
-    node_t tail;
-    pred      = SENTINEL;
-    succ      = SENTINEL;
-    tail      = SENTINEL;
-    next_nxt  = next_r;
-    prev_nxt  = prev_r;
-    count_nxt = count_r;
-
-    for (int i = 0; i < 2; i++) begin
-      if (i_remove_valid[i]) begin
-        pred           = prev_nxt[{1'b0, i_remove_slot[i]}];
-        succ           = next_nxt[{1'b0, i_remove_slot[i]}];
-        next_nxt[pred] = succ;
-        prev_nxt[succ] = pred;
-        count_nxt      = count_nxt - 1'b1;
-      end
+    node_t ahead;
+    node_t after;
+    ahead = tail;
+    for (int k = 0; k < APPENDS; k++) begin
+      ap_prev[k] = ahead;
+      if (i_append_valid[k]) ahead = {1'b0, i_append_slot[k]};
     end
+    after = SENTINEL;
+    for (int k = APPENDS - 1; k >= 0; k--) begin
+      ap_next[k] = after;
+      if (i_append_valid[k]) after = {1'b0, i_append_slot[k]};
+    end
+  end
 
-    for (int i = 0; i < 3; i++) begin
-      if (i_append_valid[i]) begin
-        tail                               = prev_nxt[SENTINEL];
-        next_nxt[tail]                     = {1'b0, i_append_slot[i]};
-        prev_nxt[{1'b0, i_append_slot[i]}] = tail;
-        next_nxt[{1'b0, i_append_slot[i]}] = SENTINEL;
-        prev_nxt[SENTINEL]                 = {1'b0, i_append_slot[i]};
-        count_nxt                          = count_nxt + 1'b1;
+  // Write the links: the removal first, appends over it
+  always_comb begin
+    next_nxt = next_r;
+    prev_nxt = prev_r;
+    if (rm_valid) begin
+      next_nxt[rm_prev] = rm_next;
+      prev_nxt[rm_next] = rm_prev;
+    end
+    for (int k = 0; k < APPENDS; k++) begin
+      if (i_append_valid[k]) begin
+        next_nxt[ap_prev[k]]               = {1'b0, i_append_slot[k]};
+        prev_nxt[{1'b0, i_append_slot[k]}] = ap_prev[k];
+        next_nxt[{1'b0, i_append_slot[k]}] = ap_next[k];
+        prev_nxt[ap_next[k]]               = {1'b0, i_append_slot[k]};
       end
     end
   end
 
-  // Pointers; a clear links every slot in slot order
+  // Queue an unlink for a hit on a listed slot; a slot appended this cycle counts as listed.
+  // The append match is taken on the slot numbers alone and qualified last, because the
+  // append valids come late.
+  always_comb begin
+    slot_vec_t listed_kept;
+    listed_kept = listed_r;
+    if (pop) listed_kept[head[SLOT_W-1:0]] = 1'b0;
+    listed_nxt = listed_kept;
+    for (int k = 0; k < APPENDS; k++) begin
+      if (i_append_valid[k]) listed_nxt[i_append_slot[k]] = 1'b1;
+    end
+    for (int i = 0; i < 2; i++) begin
+      logic [APPENDS-1:0] append_hit;
+      for (int k = 0; k < APPENDS; k++) append_hit[k] = i_take_hit[i][i_append_slot[k]];
+      unlink_push[i] = i_take_valid[i]
+                    && (|(i_take_hit[i] & listed_kept) || |(append_hit & i_append_valid));
+      if (unlink_push[i]) listed_nxt[i_take_slot[i]] = 1'b0;
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_unlink
+    ty_fifo #(
+        .DATA_W(SLOT_W),
+        .DEPTH (UNLINK_DEPTH)
+    ) u_unlink (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_clear),
+        .i_valid(unlink_push[i]),
+        .o_ready(unlink_room[i]),
+        .i_data(i_take_slot[i]),
+        .o_valid(unlink_valid[i]),
+        .i_ready(unlink_pop[i]),
+        .o_data(unlink_slot[i]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_count()  // occupancy is not needed
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign o_unlink_room = &unlink_room;
+
+  // Drop taken front entries, close the gaps and add the popped head
+  always_comb begin
+    int unsigned fill;
+    for (int f = 0; f < FRONT; f++) begin
+      front_keep[f] = front_valid_r[f]
+                   && !(i_take_valid[0] && i_take_slot[0] == front_slot_r[f])
+                   && !(i_take_valid[1] && i_take_slot[1] == front_slot_r[f]);
+    end
+    pop_keep = pop && !(i_take_valid[0] && {1'b0, i_take_slot[0]} == head)
+                   && !(i_take_valid[1] && {1'b0, i_take_slot[1]} == head);
+    front_valid_nxt = '0;
+    front_slot_nxt = front_slot_r;
+    fill = 0;
+    for (int f = 0; f < FRONT; f++) begin
+      if (front_keep[f]) begin
+        front_valid_nxt[fill] = 1'b1;
+        front_slot_nxt[fill]  = front_slot_r[f];
+        fill++;
+      end
+    end
+    if (pop_keep) begin
+      front_valid_nxt[fill] = 1'b1;
+      front_slot_nxt[fill]  = head[SLOT_W-1:0];
+    end
+  end
+
+  // Pointers and membership; a clear links every slot in slot order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       for (int n = 0; n < NODES; n++) begin
         next_r[n] <= node_t'((n + 1) % NODES);
         prev_r[n] <= node_t'((n + NODES - 1) % NODES);
       end
-      count_r <= LIST_COUNT_W'(KVC_SLOTS);
+      listed_r            <= '1;
+      front_valid_r       <= '0;
+      unlink_pick_r       <= 1'b0;
+      unlink_next_valid_r <= 1'b0;
     end else begin
-      next_r  <= next_nxt;
-      prev_r  <= prev_nxt;
-      count_r <= count_nxt;
+      next_r              <= next_nxt;
+      prev_r              <= prev_nxt;
+      listed_r            <= listed_nxt;
+      front_valid_r       <= front_valid_nxt;
+      unlink_next_valid_r <= unlink_any;
+      if (unlink_any) unlink_pick_r <= !unlink_pick;
     end
   end
 
-  assign head0     = next_r[SENTINEL];
-  assign head1     = next_r[head0];
-  assign o_head[0] = head0[SLOT_W-1:0];
-  assign o_head[1] = head1[SLOT_W-1:0];
-  assign o_count   = count_r;
+  always_ff @(posedge i_clk) begin
+    front_slot_r  <= front_slot_nxt;
+    unlink_next_r <= unlink_slot[unlink_pick];
+  end
+
+  assign o_front_valid = front_valid_r;
+  assign o_front_slot  = front_slot_r;
+
+  // Slots free for allocation, for checks against the pin counts
+  always_comb begin
+    o_free = listed_r;
+    for (int f = 0; f < FRONT; f++) if (front_valid_r[f]) o_free[front_slot_r[f]] = 1'b1;
+  end
 
 `ifndef SYNTHESIS
-  // Shadow membership for the checks below
-  logic [KVC_SLOTS-1:0] member_r;
+  // Shadow membership of the list for the checks below
+  slot_vec_t in_list_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      member_r <= '1;
+      in_list_r <= '1;
     end else begin
-      for (int i = 0; i < 2; i++) if (i_remove_valid[i]) member_r[i_remove_slot[i]] <= 1'b0;
-      for (int i = 0; i < 3; i++) if (i_append_valid[i]) member_r[i_append_slot[i]] <= 1'b1;
+      if (rm_valid) in_list_r[rm_node[SLOT_W-1:0]] <= 1'b0;
+      for (int k = 0; k < APPENDS; k++) if (i_append_valid[k]) in_list_r[i_append_slot[k]] <= 1'b1;
     end
   end
 
-  for (genvar i = 0; i < 2; i++) begin : g_remove_check
-    a_remove_member :
+  a_listed_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (listed_r & ~in_list_r) == '0);
+  a_unlink_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    unlink_next_valid_r |-> in_list_r[unlink_next_r] && !listed_r[unlink_next_r]);
+  for (genvar i = 0; i < 2; i++) begin : g_take_check
+    a_unlink_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_remove_valid[i] |-> member_r[i_remove_slot[i]]);
+      unlink_push[i] |-> unlink_room[i]);
+    a_take_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_take_valid[i] && i_take_hit[i] != '0 |-> i_take_hit[i] == slot_vec_t'(1) << i_take_slot[i]);
   end
-  for (genvar i = 0; i < 3; i++) begin : g_append_check
+  for (genvar k = 0; k < APPENDS; k++) begin : g_append_check
     a_append_outside :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_append_valid[i] |-> !member_r[i_append_slot[i]]);
+      i_append_valid[k] |-> !in_list_r[i_append_slot[k]]
+        && !(front_valid_r[0] && front_slot_r[0] == i_append_slot[k])
+        && !(front_valid_r[1] && front_slot_r[1] == i_append_slot[k]));
   end
-  a_remove_distinct :
+  for (genvar k = 1; k < APPENDS; k++) begin : g_append_distinct
+    for (genvar m = 0; m < k; m++) begin : g_pair
+      a_append_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        i_append_valid[k] && i_append_valid[m] |-> i_append_slot[k] != i_append_slot[m]);
+    end
+  end
+  a_take_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    &i_remove_valid |-> i_remove_slot[0] != i_remove_slot[1]);
-  a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == LIST_COUNT_W'($countones(
-      member_r
-  )));
-  a_head_member :
+    &i_take_valid |-> i_take_slot[0] != i_take_slot[1]);
+  a_front_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front_valid_r[1] |-> front_valid_r[0]);
+  a_front_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r != '0 |-> head0 != SENTINEL && member_r[head0[SLOT_W-1:0]]);
+    &front_valid_r |-> front_slot_r[0] != front_slot_r[1]);
+  for (genvar f = 0; f < FRONT; f++) begin : g_front_check
+    a_front_unlisted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_valid_r[f] |-> !in_list_r[front_slot_r[f]]);
+  end
   a_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r == '0 |-> head0 == SENTINEL && prev_r[SENTINEL] == SENTINEL);
+    in_list_r == '0 |-> head == SENTINEL && prev_r[SENTINEL] == SENTINEL);
+  a_head_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head != SENTINEL |-> in_list_r[head[SLOT_W-1:0]]);
   for (genvar n = 0; n < KVC_SLOTS; n++) begin : g_link_check
     a_links :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      member_r[n] |-> next_r[prev_r[n]] == node_t'(n) && prev_r[next_r[n]] == node_t'(n));
+      in_list_r[n] |-> next_r[prev_r[n]] == node_t'(n) && prev_r[next_r[n]] == node_t'(n));
   end
 `endif
 

@@ -6,9 +6,14 @@ package ty_kvc_pkg;
   // Slot bookkeeping
   localparam int unsigned PIN_W = 6;
   localparam int unsigned NODE_W = SLOT_W + 1;
-  localparam int unsigned LIST_COUNT_W = SLOT_W + 1;
   localparam int unsigned FILL_W = $clog2(FILL_IDS);
   localparam int unsigned FILL_QUEUE_DEPTH = 8;
+  localparam int unsigned FRONT = 2;
+  localparam int unsigned UNLINK_DEPTH = 4;
+
+  // Cycles a gather waits on fill writes before new fills are held back
+  localparam int unsigned GATHER_PATIENCE = 8;
+  localparam int unsigned STARVE_W = $clog2(GATHER_PATIENCE + 1);
 
   // Groups, queries and page lists in flight
   localparam int unsigned GROUPS = 32;

@@ -34,54 +34,62 @@ module ty_kvc_tags
   typedef logic [KVC_SLOTS-1:0] slot_vec_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
+
   // Slot state
-  page_t                        tag_r         [KVC_SLOTS];
-  slot_vec_t                    tag_valid_r;
-  logic      [       PIN_W-1:0] pin_r         [KVC_SLOTS];
-  logic      [       PIN_W-1:0] pin_nxt       [KVC_SLOTS];
-  slot_vec_t                    busy_r;
-  slot_vec_t                    busy_nxt;
-  slot_vec_t                    member;
-  slot_vec_t                    member_nxt;
-  slot_vec_t                    coord_ready_r;
-  slot_vec_t                    kv_ready_r;
+  page_t                            tag_r         [KVC_SLOTS];
+  slot_vec_t                        tag_valid_r;
+  logic      [PIN_W-1:0]            pin_r         [KVC_SLOTS];
+  logic      [PIN_W-1:0]            pin_nxt       [KVC_SLOTS];
+  slot_vec_t                        busy_r;
+  slot_vec_t                        busy_nxt;
+  slot_vec_t                        coord_ready_r;
+  slot_vec_t                        kv_ready_r;
 
   // Decision stage
-  logic                         l1_valid_r;
-  lookup_t                      l1_r;
-  slot_vec_t [             1:0] l1_hit_r;
-  slot_vec_t [             1:0] hit_nxt;
+  logic                             l1_valid_r;
+  lookup_t                          l1_r;
+  slot_vec_t [      1:0]            l1_hit_r;
+  slot_vec_t [      1:0]            hit_nxt;
 
-  logic      [             1:0] lane_valid;
-  logic      [             1:0] hit;
-  logic      [             1:0] hit_member;
-  logic      [             1:0] hit_head;
-  slot_t     [             1:0] hit_slot;
-  logic      [             1:0] miss;
-  slot_t     [             1:0] victim;
-  slot_t     [             1:0] slot;
-  logic      [             1:0] alloc;
-  logic      [             1:0] take;
-  logic      [             1:0] remove;
-  logic      [             2:0] append;
-  slot_t     [             2:0] append_slot;
-  logic                         stall;
-  logic                         fire;
+  logic      [      1:0]            lane_valid;
+  logic      [      1:0]            hit;
+  slot_t     [      1:0]            hit_slot;
+  logic      [      1:0]            miss;
+  logic      [      1:0][FRONT-1:0] hit_front;
+  logic      [      1:0]            pick;
+  logic      [      1:0]            pick_ok;
+  slot_t     [      1:0]            victim;
+  slot_t     [      1:0]            slot;
+  logic      [      1:0]            alloc;
+  logic      [      1:0]            take;
+  logic      [      2:0]            append;
+  slot_t     [      2:0]            append_slot;
+  logic                             stall;
+  logic                             unlink_room;
+  logic                             fire;
 
-  slot_t     [             1:0] head;
-  logic      [LIST_COUNT_W-1:0] list_count;
+  logic      [FRONT-1:0]            front_valid;
+  slot_t     [FRONT-1:0]            front_slot;
+  slot_vec_t [FRONT-1:0]            front_mask;
+  logic      [FRONT-1:0]            front_alloc;
+  logic      [      1:0][FRONT-1:0] front_fwd;
+  logic      [      1:0][      1:0] page_same;
+  slot_vec_t                        free_slots;
 
   // Free list
   ty_kvc_lru u_lru (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
-      .i_remove_valid(remove),
-      .i_remove_slot (slot),
+      .i_take_valid  (take),
+      .i_take_slot   (slot),
+      .i_take_hit    (l1_hit_r),
       .i_append_valid(append),
       .i_append_slot (append_slot),
-      .o_head        (head),
-      .o_count       (list_count)
+      .o_unlink_room (unlink_room),
+      .o_front_valid (front_valid),
+      .o_front_slot  (front_slot),
+      .o_free        (free_slots)
   );
 
   // Encode the hits of each lane
@@ -89,46 +97,68 @@ module ty_kvc_tags
     for (int i = 0; i < 2; i++) begin
       lane_valid[i] = l1_valid_r && l1_r.pair.valid[i];
       hit[i]        = |l1_hit_r[i];
-      hit_member[i] = |(l1_hit_r[i] & member);
-      hit_head[i]   = l1_hit_r[i][head[0]];
       miss[i]       = lane_valid[i] && !hit[i];
       hit_slot[i]   = '0;
       for (int s = 0; s < KVC_SLOTS; s++) begin
         if (l1_hit_r[i][s]) hit_slot[i] = hit_slot[i] | slot_t'(s);
       end
+      for (int f = 0; f < FRONT; f++) begin
+        hit_front[i][f] = front_valid[f] && l1_hit_r[i][front_slot[f]];
+      end
     end
   end
 
-  // Pick victims from the list head, skipping a slot the other lane hits
-  assign victim[0] = hit_head[1] ? head[1] : head[0];
-  assign victim[1] = (miss[0] || hit_head[0]) ? head[1] : head[0];
+  // Pick victims from the front entries, skipping one that the other lane hits
+  assign pick[0] = hit_front[1][0];
+  assign pick[1] = miss[0] || hit_front[0][0];
+  assign pick_ok[0] = front_valid[pick[0]];
+  assign pick_ok[1] = front_valid[pick[1]];
+  assign victim[0] = front_slot[pick[0]];
+  assign victim[1] = front_slot[pick[1]];
 
-  assign stall = ((|miss) && list_count < LIST_COUNT_W'(2))
-              || (miss[0] && !i_miss_room[0])
-              || (miss[1] && !i_miss_room[1]);
+  assign stall = !unlink_room
+              || (miss[0] && !(pick_ok[0] && i_miss_room[0]))
+              || (miss[1] && !(pick_ok[1] && i_miss_room[1]));
   assign fire = l1_valid_r && !stall;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      slot[i]   = hit[i] ? hit_slot[i] : victim[i];
-      alloc[i]  = fire && miss[i];
-      take[i]   = fire && lane_valid[i];
-      remove[i] = take[i] && (miss[i] || hit_member[i]);
+      slot[i]  = hit[i] ? hit_slot[i] : victim[i];
+      alloc[i] = fire && miss[i];
+      take[i]  = fire && lane_valid[i];
     end
   end
 
   // Compare the next pair, forwarding the allocations made this cycle
   always_comb begin
     for (int i = 0; i < 2; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        page_same[i][k] = i_look.pair.ent[i].page == l1_r.pair.ent[k].page;
+      end
+    end
+    for (int f = 0; f < FRONT; f++) begin
       for (int s = 0; s < KVC_SLOTS; s++) begin
-        if (alloc[0] && victim[0] == slot_t'(s)) begin
-          hit_nxt[i][s] = i_look.pair.ent[i].page == l1_r.pair.ent[0].page;
-        end else if (alloc[1] && victim[1] == slot_t'(s)) begin
-          hit_nxt[i][s] = i_look.pair.ent[i].page == l1_r.pair.ent[1].page;
-        end else begin
-          hit_nxt[i][s] = tag_valid_r[s] && tag_r[s] == i_look.pair.ent[i].page;
+        front_mask[f][s] = front_valid[f] && front_slot[f] == slot_t'(s);
+      end
+      front_alloc[f] = (alloc[0] && pick[0] == 1'(f)) || (alloc[1] && pick[1] == 1'(f));
+      for (int i = 0; i < 2; i++) begin
+        front_fwd[i][f] = (alloc[0] && pick[0] == 1'(f) && page_same[i][0])
+                       || (alloc[1] && pick[1] == 1'(f) && page_same[i][1]);
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      for (int s = 0; s < KVC_SLOTS; s++) begin
+        logic evicted;
+        logic forwarded;
+        evicted   = 1'b0;
+        forwarded = 1'b0;
+        for (int f = 0; f < FRONT; f++) begin
+          evicted   = evicted || (front_mask[f][s] && front_alloc[f]);
+          forwarded = forwarded || (front_mask[f][s] && front_fwd[i][f]);
         end
-        hit_nxt[i][s] = hit_nxt[i][s] && i_look.pair.valid[i];
+        hit_nxt[i][s] = i_look.pair.valid[i]
+                     && ((tag_valid_r[s] && tag_r[s] == i_look.pair.ent[i].page && !evicted)
+                         || forwarded);
       end
     end
   end
@@ -161,21 +191,19 @@ module ty_kvc_tags
       busy_nxt[s] = (alloc[0] && victim[0] == slot_t'(s))
                  || (alloc[1] && victim[1] == slot_t'(s))
                  || (busy_r[s] && !(i_kv_done_valid && i_kv_done_slot == slot_t'(s)));
-      member[s] = pin_r[s] == '0 && !busy_r[s];
-      member_nxt[s] = pin_nxt[s] == '0 && !busy_nxt[s];
     end
   end
 
-  // Append slots that became unpinned and idle
+  // Append slots that lose their last pin or their fill; a lookup that pins one in the same
+  // cycle unlinks it again in the next
   assign append_slot[0] = i_rel_slot[0];
   assign append_slot[1] = i_rel_slot[1];
   assign append_slot[2] = i_kv_done_slot;
-  assign append[0] = i_rel_valid[0] && member_nxt[i_rel_slot[0]];
-  assign append[1] = i_rel_valid[1] && member_nxt[i_rel_slot[1]]
-                  && !(i_rel_valid[0] && i_rel_slot[0] == i_rel_slot[1]);
-  assign append[2] = i_kv_done_valid && member_nxt[i_kv_done_slot]
-                  && !(i_rel_valid[0] && i_rel_slot[0] == i_kv_done_slot)
-                  && !(i_rel_valid[1] && i_rel_slot[1] == i_kv_done_slot);
+  assign append[0] = i_rel_valid[0] && pin_r[i_rel_slot[0]] == PIN_W'(1) && !busy_r[i_rel_slot[0]];
+  assign append[1] = i_rel_valid[1] && pin_r[i_rel_slot[1]] == PIN_W'(1) && !busy_r[i_rel_slot[1]];
+  assign append[2] = i_kv_done_valid
+                  && pin_r[i_kv_done_slot] == PIN_W'(i_rel_valid[0] && i_rel_slot[0] == i_kv_done_slot)
+                                            + PIN_W'(i_rel_valid[1] && i_rel_slot[1] == i_kv_done_slot);
 
   // Slot state update
   always_ff @(posedge i_clk) begin
@@ -254,10 +282,14 @@ module ty_kvc_tags
   a_coord_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_coord_done_valid |-> busy_r[i_coord_done_slot]);
-  a_list_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_count == LIST_COUNT_W'($countones(
-      member
-  )));
+  a_rel_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    &i_rel_valid |-> i_rel_slot[0] != i_rel_slot[1]);
+  for (genvar s = 0; s < KVC_SLOTS; s++) begin : g_free_check
+    a_free_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      free_slots[s] == (pin_r[s] == '0 && !busy_r[s]));
+  end
   for (genvar s = 0; s < KVC_SLOTS; s++) begin : g_pin_check
     a_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -3,7 +3,8 @@
 module tb_kvc;
   import ty_pta_pkg::*;
 
-  localparam int unsigned PAGES = 400;
+  localparam int unsigned PAGES = 512;
+  localparam int unsigned GRID = 8;
   localparam int unsigned MAX_GROUPS = 1024;
   localparam int unsigned MAX_QUERIES = 2048;
   localparam int unsigned WINDOW = 90;
@@ -99,40 +100,117 @@ module tb_kvc;
     return h ^ (h >> 15);
   endfunction
 
-  function automatic logic [63:0] coord_record(int unsigned p, int unsigned s);
+  function automatic logic [63:0] coord_record(int unsigned j, int unsigned p, int unsigned s);
     logic [15:0] x, y, z, idx;
-    x   = 16'(mix(job, p, s, 1));
-    y   = 16'(mix(job, p, s, 2));
-    z   = 16'(mix(job, p, s, 3));
-    idx = 16'(p * 8 + s + job);
+    x   = 16'(mix(j, p, s, 1));
+    y   = 16'(mix(j, p, s, 2));
+    z   = 16'(mix(j, p, s, 3));
+    idx = 16'(p * 8 + s + j);
     if (s >= page_count[p]) return {16'hDEAD, 16'hBEEF, 16'hDEAD, 16'hBEEF};
     return {idx, z, y, x};
   endfunction
 
-  function automatic logic [7:0] kv_byte(int unsigned p, int unsigned s, int unsigned b);
-    return 8'(mix(job + 7, p, s, b));
+  function automatic logic [7:0] kv_byte(int unsigned j, int unsigned p, int unsigned s,
+                                         int unsigned b);
+    return 8'(mix(j + 7, p, s, b));
   endfunction
 
   function automatic logic [511:0] k_row(int unsigned p, int unsigned s, bit value);
     logic [511:0] row;
-    for (int b = 0; b < 64; b++) row[8*b+:8] = kv_byte(p, s, b + (value ? 64 : 0));
+    for (int b = 0; b < 64; b++) row[8*b+:8] = kv_byte(job, p, s, b + (value ? 64 : 0));
     return row;
   endfunction
 
+  // Test knobs, set for each job
+  bit              quiet;
+  int unsigned     stale_beats;
+  longint unsigned done_cycle     [          $];
+  bit              fast;
+  longint unsigned start_cycle;
+  bit              morton;
+  int unsigned     sel_limit;
+
   // Scene: groups drawn from a window that slides over more pages than slots
-  int unsigned n_groups;
-  int unsigned n_queries;
-  int unsigned g_pages        [ MAX_GROUPS];
-  bit          g_capped       [ MAX_GROUPS];
-  int unsigned g_page         [ MAX_GROUPS] [MAX_GROUP_PAGES];
-  int unsigned g_use          [ MAX_GROUPS] [MAX_GROUP_PAGES];
-  int unsigned g_off          [ MAX_GROUPS] [MAX_GROUP_PAGES];
-  int unsigned q_group        [MAX_QUERIES];
-  bit          q_first        [MAX_QUERIES];
-  bit          q_last         [MAX_QUERIES];
-  query_t      q_rec          [MAX_QUERIES];
-  bit          touched        [      PAGES];
-  int unsigned distinct_pages;
+  int unsigned     n_groups;
+  int unsigned     n_queries;
+  int unsigned     g_pages        [ MAX_GROUPS];
+  bit              g_capped       [ MAX_GROUPS];
+  int unsigned     g_page         [ MAX_GROUPS] [MAX_GROUP_PAGES];
+  int unsigned     g_use          [ MAX_GROUPS] [MAX_GROUP_PAGES];
+  int unsigned     g_off          [ MAX_GROUPS] [MAX_GROUP_PAGES];
+  int unsigned     q_group        [MAX_QUERIES];
+  bit              q_first        [MAX_QUERIES];
+  bit              q_last         [MAX_QUERIES];
+  query_t          q_rec          [MAX_QUERIES];
+  bit              touched        [      PAGES];
+  int unsigned     distinct_pages;
+
+  function automatic int unsigned morton_code(int unsigned x, int unsigned y, int unsigned z);
+    int unsigned code;
+    code = 0;
+    for (int b = 0; b < 3; b++) begin
+      code |= ((x >> b) & 1) << (3 * b);
+      code |= ((y >> b) & 1) << (3 * b + 1);
+      code |= ((z >> b) & 1) << (3 * b + 2);
+    end
+    return code;
+  endfunction
+
+  // Scene: one query a voxel inside a grid of single-page voxels, in Morton order
+  task automatic make_morton_scene(int unsigned queries);
+    int unsigned order[$];
+    foreach (touched[p]) touched[p] = 1'b0;
+    foreach (page_count[p]) page_count[p] = 1 + $urandom % PAGE_POINTS;
+    distinct_pages = 0;
+    for (int code = 0; code < GRID * GRID * GRID; code++) begin
+      for (int v = 0; v < GRID * GRID * GRID; v++) begin
+        int unsigned x, y, z;
+        x = v % GRID;
+        y = (v / GRID) % GRID;
+        z = v / (GRID * GRID);
+        if (x > 0 && x < GRID - 1 && y > 0 && y < GRID - 1 && z > 0 && z < GRID - 1 && morton_code(
+                x, y, z
+            ) == code)
+          order.push_back(v);
+      end
+    end
+    n_groups  = 0;
+    n_queries = 0;
+    while (n_queries < queries && n_groups < order.size()) begin
+      int unsigned v;
+      int unsigned e;
+      v = order[n_groups];
+      e = 0;
+      g_pages[n_groups] = OFFSETS;
+      g_capped[n_groups] = 1'b0;
+      for (int dz = -1; dz <= 1; dz++) begin
+        for (int dy = -1; dy <= 1; dy++) begin
+          for (int dx = -1; dx <= 1; dx++) begin
+            int unsigned p;
+            p = v + dx + GRID * dy + GRID * GRID * dz;
+            if (!touched[p]) distinct_pages++;
+            touched[p] = 1'b1;
+            g_page[n_groups][e] = p;
+            g_use[n_groups][e] = page_count[p];
+            g_off[n_groups][e] = e;
+            e++;
+          end
+        end
+      end
+      // Every point of the center voxel is a query of the group
+      for (int r = 0; r < int'(page_count[v]) && n_queries < queries; r++) begin
+        q_group[n_queries]    = n_groups;
+        q_first[n_queries]    = r == 0;
+        q_last[n_queries]     = (r == int'(page_count[v]) - 1) || (n_queries == queries - 1);
+        q_rec[n_queries].qidx = query_idx_t'(n_queries);
+        q_rec[n_queries].x    = coord_t'($urandom);
+        q_rec[n_queries].y    = coord_t'($urandom);
+        q_rec[n_queries].z    = coord_t'($urandom);
+        n_queries++;
+      end
+      n_groups++;
+    end
+  endtask
 
   task automatic make_scene(int unsigned queries);
     int unsigned base;
@@ -207,7 +285,7 @@ module tb_kvc;
       if (!(exp_valid && !exp_ready)) begin
         int unsigned q;
         q = (exp_valid && exp_ready) ? exp_next + 1 : exp_next;
-        if (q < n_queries && ($urandom % 4) != 0) begin
+        if (q < n_queries && (fast || ($urandom % 4) != 0)) begin
           exp_valid         <= 1'b1;
           exp_q.query       <= q_rec[q];
           exp_q.group_first <= q_first[q];
@@ -247,7 +325,7 @@ module tb_kvc;
       page_group <= g;
       page_beat  <= b;
       if (!(page_valid && !page_ready)) begin
-        if (g < n_groups && ($urandom % 4) != 0) begin
+        if (g < n_groups && (fast || ($urandom % 4) != 0)) begin
           page_valid <= 1'b1;
           for (int i = 0; i < 2; i++) begin
             int unsigned e;
@@ -269,6 +347,7 @@ module tb_kvc;
   // Memory with random, out-of-order, interleaved read latency
   typedef struct {
     bit              kv;
+    int unsigned     job;
     int unsigned     page;
     int unsigned     beats;
     longint unsigned ready;
@@ -292,7 +371,7 @@ module tb_kvc;
       foreach (id_queue[t]) id_queue[t].delete();
     end else begin
       int unsigned ready_ids[$];
-      fill_req_ready <= ($urandom % 10) < 7;
+      fill_req_ready <= fast || ($urandom % 10) < 7;
       if (evt_page_fetch) page_events++;
       if (evt_coord_fetch) coord_events++;
 
@@ -313,7 +392,7 @@ module tb_kvc;
                  page_count[b.page]
                  ));
           page_reqs++;
-          if (($urandom % 5) == 0) begin
+          if (!fast && ($urandom % 5) == 0) begin
             b.ready = cycle + 500 + $urandom % 2500;
             long_bursts++;
           end else begin
@@ -338,6 +417,7 @@ module tb_kvc;
         if ((fill_req.addr & 40'hFFF) + 32 * (fill_req.len + 1) > 4096)
           fail($sformatf("read at %h crosses 4 KiB", fill_req.addr));
         b.beats = int'(fill_req.len) + 1;
+        b.job   = job;
         id_queue[fill_req.sub_id].push_back(b);
         outstanding++;
       end
@@ -348,7 +428,7 @@ module tb_kvc;
       for (int t = 0; t < FILL_IDS; t++) begin
         if (id_queue[t].size() != 0 && id_queue[t][0].ready <= cycle) ready_ids.push_back(t);
       end
-      if (ready_ids.size() != 0 && ($urandom % 8) != 0) begin
+      if (ready_ids.size() != 0 && (fast || ($urandom % 8) != 0)) begin
         int unsigned t;
         int unsigned j;
         burst_t      b;
@@ -360,11 +440,13 @@ module tb_kvc;
         fill_beat.last   <= j == b.beats - 1;
         if (b.kv) begin
           for (int i = 0; i < 32; i++)
-          fill_beat.data[8*i+:8] <= kv_byte(b.page, j / 4, 32 * (j % 4) + i);
+          fill_beat.data[8*i+:8] <= kv_byte(b.job, b.page, j / 4, 32 * (j % 4) + i);
         end else begin
-          for (int s = 0; s < 4; s++) fill_beat.data[64*s+:64] <= coord_record(b.page, 4 * j + s);
+          for (int s = 0; s < 4; s++)
+          fill_beat.data[64*s+:64] <= coord_record(b.job, b.page, 4 * j + s);
         end
-        fill_beat_valid <= !flush;
+        fill_beat_valid <= 1'b1;
+        if (quiet) stale_beats++;
         if (j == b.beats - 1) begin
           void'(id_queue[t].pop_front());
           id_beat[t] = 0;
@@ -396,7 +478,7 @@ module tb_kvc;
   int unsigned cand_slot  [MAX_GROUP_PAGES];
 
   always @(posedge clk) begin
-    cand_ready <= running && ($urandom % 10) < 7;
+    cand_ready <= running && (fast || ($urandom % 10) < 7);
     if (!running) begin
       cand_query <= 0;
       cand_beat  <= 0;
@@ -430,7 +512,7 @@ module tb_kvc;
           logic [63:0] rec;
           int unsigned p;
           p   = g_page[g][e];
-          rec = coord_record(p, s);
+          rec = coord_record(job, p, s);
           cand_total++;
           if ({cand.cand[l].idx, cand.cand[l].z, cand.cand[l].y, cand.cand[l].x} != rec)
             fail($sformatf("query %0d page %0d position %0d coordinates wrong", q, p, s));
@@ -456,6 +538,7 @@ module tb_kvc;
         pick.qidx = q;
         n = ($urandom % 6 == 0) ? 0 : $urandom % (pool.n + 1);
         if (($urandom % 3) == 0) n = pool.n;
+        if (sel_limit != 0) n = pool.n < sel_limit ? pool.n : sel_limit;
         // Shuffle, then keep the first n
         for (int i = int'(pool.n) - 1; i > 0; i--) begin
           int unsigned j;
@@ -496,7 +579,7 @@ module tb_kvc;
         k_expect.push_back(sel_queue.pop_front());
       end
       if (!(sel_valid && !sel_ready)) begin
-        if (sel_queue.size() != 0 && ($urandom % 3) != 0) begin
+        if (sel_queue.size() != 0 && (fast || ($urandom % 3) != 0)) begin
           pick_t p;
           p = sel_queue[0];
           sel_valid  <= 1'b1;
@@ -573,8 +656,8 @@ module tb_kvc;
   endtask
 
   always @(posedge clk) begin
-    k_ready <= running && ($urandom % 10) < 7;
-    v_ready <= running && ($urandom % 10) < 7;
+    k_ready <= running && (fast || ($urandom % 10) < 7);
+    v_ready <= running && (fast || ($urandom % 10) < 7);
     if (!running) begin
       k_next = 0;
       v_next = 0;
@@ -593,12 +676,13 @@ module tb_kvc;
         if (done) begin
           void'(v_expect.pop_front());
           v_done++;
+          done_cycle.push_back(cycle);
           last_progress <= cycle;
         end
       end
       if (vreq_valid && vreq_ready) void'(vreq_queue.pop_front());
       if (!(vreq_valid && !vreq_ready)) begin
-        if (vreq_queue.size() != 0 && ($urandom % 3) != 0) begin
+        if (vreq_queue.size() != 0 && (fast || ($urandom % 3) != 0)) begin
           vreq_valid <= 1'b1;
           vreq_qidx  <= query_idx_t'(vreq_queue[0]);
         end else begin
@@ -622,9 +706,86 @@ module tb_kvc;
     end
   end
 
-  // Run one job to its end
-  task automatic run_job(int unsigned queries);
-    make_scene(queries);
+  // Reset and flush checks: quiet ports in reset and after a flush, a transfer in the first
+  // cycle after reset
+  bit          rst_seen;
+  bit          check_first;
+  int unsigned first_transfers;
+
+  always @(posedge clk) begin
+    rst_seen <= rst_n;
+    if (!rst_n && cycle > 0) begin
+      if (exp_ready || page_ready || sel_ready || vreq_ready)
+        fail("a ready output is high in reset");
+      if (fill_req_valid || cand_valid || k_valid || v_valid)
+        fail("a valid output is high in reset");
+    end
+    if (rst_n && !rst_seen && check_first) begin
+      if (!(exp_valid && exp_ready))
+        fail("expansion port took no transfer in the first cycle after reset");
+      if (!(page_valid && page_ready))
+        fail("page port took no transfer in the first cycle after reset");
+      first_transfers++;
+    end
+    if (quiet && (fill_req_valid || cand_valid || k_valid || v_valid))
+      fail("output valid after a flush");
+  end
+
+  // Fill writes that meet a gather, and gathers that wait on them
+  int unsigned fill_gather_cycles;
+  int unsigned bank_wait_cycles;
+  int unsigned bank_wait_max;
+
+  always @(posedge clk) begin
+    if (running) begin
+      if (u_dut.fill_wr_valid && (u_dut.u_k_gather.active_r || u_dut.u_v_gather.active_r))
+        fill_gather_cycles++;
+      if (u_dut.u_k_gather.bank_wait || u_dut.u_v_gather.bank_wait) bank_wait_cycles++;
+      if (u_dut.u_k_gather.wait_run_r > bank_wait_max) bank_wait_max = u_dut.u_k_gather.wait_run_r;
+      if (u_dut.u_v_gather.wait_run_r > bank_wait_max) bank_wait_max = u_dut.u_v_gather.wait_run_r;
+    end
+  end
+
+  // Cut a job short by a flush or a reset once fills and gathers are under way
+  typedef enum int unsigned {
+    CUT_NONE,
+    CUT_FLUSH,
+    CUT_RESET
+  } cut_e;
+
+  task automatic cut_job(cut_e cut);
+    longint unsigned limit;
+    limit = cycle + WATCHDOG;
+    while ((v_done < n_queries / 4 || outstanding == 0 || !u_dut.u_k_gather.active_r)
+           && cycle < limit)
+      @(posedge clk);
+    if (cycle >= limit) fail("no point with fills and gathers in flight to cut the job at");
+    $display("job %0d: cut by %s at cycle %0d with %0d of %0d queries done, %0d reads outstanding",
+             job, cut == CUT_FLUSH ? "a flush" : "a reset", cycle, v_done, n_queries, outstanding);
+    if (cut == CUT_FLUSH) begin
+      // Hold the flush two cycles: the common FIFO and slice checks read their disable on the
+      // current value, so a one-cycle flush of a stalled entry trips them
+      flush   <= 1'b1;
+      running <= 1'b0;
+      repeat (2) @(posedge clk);
+      flush <= 1'b0;
+      quiet <= 1'b1;
+      // Let the abandoned reads return, as the read port drains them
+      while (outstanding != 0 && cycle < limit) @(posedge clk);
+      repeat (4) @(posedge clk);
+      $display("job %0d: %0d beats returned after the flush", job, stale_beats);
+      if (stale_beats == 0) fail("no read returned after the flush");
+    end else begin
+      rst_n   <= 1'b0;
+      running <= 1'b0;
+      repeat (6) @(posedge clk);
+    end
+  endtask
+
+  // Run one job to its end, or cut it short
+  task automatic run_job(int unsigned queries, cut_e cut, bit from_reset);
+    if (morton) make_morton_scene(queries);
+    else make_scene(queries);
     page_reqs            = 0;
     coord_reqs           = 0;
     page_events          = 0;
@@ -634,18 +795,43 @@ module tb_kvc;
     rows_checked         = 0;
     v_done               = 0;
     unpinned_fill_cycles = 0;
+    stale_beats          = 0;
+    fill_gather_cycles   = 0;
+    bank_wait_cycles     = 0;
+    bank_wait_max        = 0;
+    first_transfers      = 0;
     sel_queue.delete();
     k_expect.delete();
     v_expect.delete();
     vreq_queue.delete();
+    done_cycle.delete();
     $display("job %0d: %0d queries in %0d groups over %0d distinct pages", job, n_queries,
              n_groups, distinct_pages);
-    @(posedge clk);
-    start <= 1'b1;
-    @(posedge clk);
-    start   <= 1'b0;
-    running <= 1'b1;
+    if (from_reset) begin
+      // Offer traffic during reset; it must wait, then go in the first cycle after reset
+      check_first <= 1'b1;
+      running     <= 1'b1;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      quiet <= 1'b0;
+      @(posedge clk);
+      check_first <= 1'b0;
+      if (first_transfers == 0) fail("the first cycle after reset was not checked");
+    end else begin
+      @(posedge clk);
+      start <= 1'b1;
+      quiet <= 1'b0;
+      @(posedge clk);
+      start   <= 1'b0;
+      running <= 1'b1;
+    end
+    start_cycle   = cycle;
     last_progress = cycle;
+    if (cut != CUT_NONE) begin
+      cut_job(cut);
+      return;
+    end
     while (v_done < n_queries) begin
       @(posedge clk);
       if (cycle - last_progress > WATCHDOG) begin
@@ -669,8 +855,23 @@ module tb_kvc;
     $display(
         "job %0d: %0d page fetches (%0d with long latency) for %0d distinct pages, %0d cycles with an unpinned slot under fill",
         job, page_reqs, long_bursts, distinct_pages, unpinned_fill_cycles);
-    if (job == 1 && unpinned_fill_cycles == 0)
-      fail("no slot was left unpinned under a fill, so the DR-01 case was not reached");
+    $display(
+        "job %0d: %0d cycles with a fill write during a gather, %0d cycles a gather waited on a bank, longest wait %0d",
+        job, fill_gather_cycles, bank_wait_cycles, bank_wait_max);
+  endtask
+
+  // Cycles a query between the first and the last quarter of the job
+  task automatic report_rate();
+    real overall;
+    real steady;
+    int unsigned a;
+    int unsigned b;
+    a       = n_queries / 4;
+    b       = 3 * n_queries / 4;
+    overall = real'(done_cycle[n_queries-1] - start_cycle) / n_queries;
+    steady  = real'(done_cycle[b] - done_cycle[a]) / (b - a);
+    $display("job %0d: throughput %0.2f cycles a query overall, %0.2f in steady state (target 16)",
+             job, overall, steady);
   endtask
 
   int unsigned queries;
@@ -687,12 +888,49 @@ module tb_kvc;
     errors         = 0;
     running        = 1'b0;
     cycle          = 0;
-    job            = 1;
+    fast           = 1'b0;
+    morton         = 1'b0;
+    sel_limit      = 0;
+    quiet          = 1'b0;
+    check_first    = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    run_job(queries);
+
+    // Random groups over a window larger than the cache, with long page reads
+    job = 1;
+    run_job(queries, CUT_NONE, 1'b0);
+    if (unpinned_fill_cycles == 0)
+      fail("no slot was left unpinned under a fill, so the DR-01 case was not reached");
     job = 2;
-    run_job(queries / 2);
+    run_job(queries / 2, CUT_NONE, 1'b0);
+
+    // Flush in mid-traffic, then a whole job
+    job = 3;
+    run_job(queries, CUT_FLUSH, 1'b0);
+    job = 4;
+    run_job(queries / 2, CUT_NONE, 1'b0);
+
+    // Reset in mid-traffic, then a job whose first transfers meet the first cycle after reset
+    job = 5;
+    run_job(queries, CUT_RESET, 1'b0);
+    job = 6;
+    run_job(queries / 2, CUT_NONE, 1'b1);
+
+    // Gathers of 32 points at full rate while fills keep arriving
+    job       = 7;
+    fast      = 1'b1;
+    sel_limit = MAX_K;
+    run_job(queries, CUT_NONE, 1'b0);
+    if (fill_gather_cycles == 0 || bank_wait_cycles == 0)
+      fail("no fill met a 32-point gather, so the DR-02 case was not reached");
+
+    // Morton-ordered queries over single-page voxels at k = 16
+    job       = 8;
+    morton    = 1'b1;
+    sel_limit = 16;
+    run_job(queries, CUT_NONE, 1'b0);
+    report_rate();
+
     if (errors != 0) $error("FAIL: %0d errors", errors);
     else $display("PASS");
     $finish;
