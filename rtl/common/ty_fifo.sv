@@ -62,8 +62,8 @@ module ty_fifo #(
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_valid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flush && o_valid && !i_ready |=> o_valid && $stable(o_data));
 `endif
 
 endmodule

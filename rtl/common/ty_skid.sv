@@ -49,8 +49,8 @@ module ty_skid #(
 
 `ifndef SYNTHESIS
   a_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flush && o_valid && !i_ready |=> o_valid && $stable(o_data));
 `endif
 
 endmodule
