@@ -26,6 +26,8 @@ UNITS = [
     ("hash_s2", "dv/unit/hash/tb_ty_hash.f", "tb_ty_hash", 2, [], None),
     ("kvc", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 1, ["+queries=300"], None),
     ("kvc_s7", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 7, ["+queries=300"], None),
+    ("kvc_s11", "dv/unit/kvc/tb_kvc.f", "tb_kvc", 11, ["+queries=300"], None),
+    ("kvc_dr01", None, None, None, [], ["python3", "dv/unit/kvc/run_planted.py"]),
     ("topk", "dv/unit/topk/tb_topk.f", "tb_topk", 1, ["+vectors=build/unit/topk/vectors.txt"],
      ["python3", "dv/unit/topk/gen_vectors.py", "--seed", "1", "--out", "build/unit/topk/vectors.txt"]),
     ("out", "dv/unit/out/tb_out.f", "tb_out", 1, ["+vectors=build/unit/out/vectors.txt"],
@@ -50,6 +52,9 @@ def run_unit(unit, timeout):
                                   timeout=timeout)
             if step.returncode != 0:
                 return name, False, "setup failed", time.time() - start
+        if flist is None:
+            return name, step.returncode == 0, "" if step.returncode == 0 else \
+                f"exit {step.returncode}, see {log_path.relative_to(ROOT)}", time.time() - start
         try:
             step = subprocess.run([str(SIM_RUN), flist, top, str(seed), *plusargs],
                                   cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
