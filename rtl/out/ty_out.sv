@@ -33,7 +33,7 @@ module ty_out
     output logic o_evt_query
 );
 
-  localparam int unsigned META_FIFO_DEPTH = 2;
+  localparam int unsigned META_FIFO_DEPTH = 32;
   localparam int unsigned META_CNT_W = $clog2(META_FIFO_DEPTH + 1);
   localparam int unsigned VALUE_CNT_W = $clog2(VALUE_DEPTH + 1);
   localparam int unsigned LANE_IDX_W = $clog2(BF16_PER_BEAT);
@@ -254,8 +254,8 @@ module ty_out
       .o_count(value_count)
   );
 
-  // Record headers and indices
-  ty_fifo #(
+  // Record headers and indices, deep enough for every query between the selector and here
+  ty_fifo_ram #(
       .DATA_W($bits(rec_meta_t)),
       .DEPTH (META_FIFO_DEPTH)
   ) u_meta (
