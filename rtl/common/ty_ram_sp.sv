@@ -13,10 +13,9 @@ module ty_ram_sp #(
   output logic [DATA_W-1:0] o_rdata
 );
 
-  // Arrays over this size become PDK macros in synthesis
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-
 `ifdef SYNTHESIS
+  // Arrays over this size become PDK macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_MACROS = (DATA_W * DEPTH > FLOP_MAX_BITS);
 `else
   localparam bit USE_MACROS = 1'b0;
