@@ -24,106 +24,114 @@ First review
        the late beats overwrite the new page.
      - Data corruption
      - An outstanding fill holds a pin of its own until its last beat.
-     - Cache unit test with long page-burst latency, assertion that no slot
-       is allocated under a fill. Top-level test not yet written.
+     - Cache unit test (kvc) with long page-burst latency and the assertion
+       that no victim has a fill in flight. The unit run kvc_dr01 removes the
+       fill pin on a copy and the test reports corrupted rows. Top-level
+       attn_k8_slow and attn_cap run long out-of-order page bursts.
    * - DR-02
      - A fill beat loses its bank to a gather that keeps every bank busy and
        has nowhere to go. The coordinate store has the same conflict.
      - Data corruption
      - Fill writes take fixed priority at the KV banks and both coordinate
        copies. Readers retry.
-     - Cache unit test. Top-level k = 32 test with fills during gathers not
-       yet written.
+     - Cache unit test job 7 (fills during k = 32 gathers) with the
+       assertion that a gather waits a bounded time for its bank. Top-level
+       attn_k32.
    * - DR-03
      - A released slot waits in a FIFO, a later group hits and pins it, and a
        miss then pops it while pinned.
      - Data corruption or hang
      - Unpinned slots form a doubly linked list in flops. A hit unlinks, a
        release appends.
-     - Cache unit test and assertion that a victim has no pin. Formal proof
-       not yet written.
+     - Cache unit test with the assertion that a victim has no pin and no
+       fill in flight.
    * - DR-04
      - K and V held in one staging buffer from gather to the end of A.V limit
        the rate to one query in 25 cycles.
      - Missed target
      - K gathered when top-k is ready, V in a second pass when the weights
        are ready, each double-buffered. The softmax holds three queries.
-     - Throughput and MAC use measurements, not yet run.
+     - target_mac measures 86 % MAC use at k = 32 (target 75 %).
+       target_rate measures 19.7 cycles a query at k = 16 against 16, a
+       listed miss.
    * - DR-05
      - Every page fetch moves 34 beats whatever its occupancy, so the read
        channel needs 23 beats a query on sparse scenes.
      - Missed target
      - A fill reads only the page's valid points and one or two coordinate
        beats, sized by the page's own count.
-     - Throughput measurement on sparse and dense scenes, and a capped and an
-       uncapped query sharing a partly used page. Not yet run.
+     - target_rate measures 1.07 page fetches per distinct page. A capped and
+       an uncapped query sharing a partly used page has no directed test
+       yet.
    * - DR-06
      - Three partial lists with a three-cycle recurrence need two 51-bit
        compare levels in one stage.
      - Timing failure
      - One compare level a stage. Pair and list operations alternate, so
        each list is touched every sixth cycle.
-     - Top-k unit testbench at k = 8, 16, 32. Synthesis at the slow corner
-       not yet run.
+     - Top-k unit testbench at k = 8, 16, 32. Unit synthesis at the slow
+       corner reaches -2.3 ps, a listed miss.
    * - DR-07
      - At 1.2 points a voxel every query is its own group, and 27 lookups at
        one a cycle take 22 cycles a query.
      - Missed target
      - Four hash lookups a cycle, one per parity bank, and two tag compares a
        cycle.
-     - Hash unit testbench expansion rate. Top-level sparse-scene throughput
-       not yet run.
+     - Hash unit testbench: 15.1 cycles a query when every query starts a
+       new group of 27 voxels.
    * - DR-08
      - UQ0.16 weights carry a rounding error that a float64 softmax does not,
        so some near-zero outputs may miss 1 ulp.
      - Target at risk
      - None. The requirements fix both the weight format and the reference.
-     - Accuracy measurement that prints every miss, not yet run.
+     - Top-level accuracy test, a listed known failure: 99.6 % of outputs
+       are within 1 ulp, but some near-zero outputs are 40 ulp off, exactly
+       as the weight model predicts.
    * - DR-09
      - With C = 32 and H = 8 a tree tapped at 64/H lanes sums two heads.
      - Data corruption
      - Head width d = C/H is a power of two from 4 to 64, the tree taps
        groups of d lanes, and other shapes are descriptor errors.
-     - Top-level tests over every legal (C, H) pair and the illegal ones, not
-       yet written.
+     - attn_shapes runs all 14 legal (C, H) pairs. ring_invalid sends the
+       illegal ones and checks DESC_ERROR.
    * - DR-10
      - Two logits near 10^6 with scale 1.1 lose their difference when z is
        rounded to FP32.
      - Data corruption
      - Exp arguments come from the exact integer logit difference times the
        scale plus the bias difference.
-     - Attention unit test with large near-equal logits. Top-level test not
-       yet written.
+     - Attention unit test with large near-equal logits, top-level
+       attn_near_equal.
    * - DR-11
      - A release written before the WAIT descriptor is fetched is missed as a
        pulse, or a sticky bit lets a later WAIT pass.
      - Hang or data corruption
      - Release is a ring count compared like the tail.
-     - Ring tests with the release before and after the fetch and two WAITs
-       in a row, not yet written.
+     - ring_wait releases before and after the fetch and holds two WAIT
+       descriptors in a row.
    * - DR-12
      - A job boundary falls between two queries of one voxel, and the second
        job reuses the first job's group.
      - Hang or data corruption
      - The previous voxel and all group state are cleared at every job start
        and flush.
-     - Split query array across two jobs, with and without a build between
-       them, not yet written.
+     - attn_split splits one query array across two jobs at a shared voxel,
+       with and without a build between them.
    * - DR-13
      - The status write fails, the error path writes status again, and the
        ring neither halts nor interrupts.
      - Hang
      - A failed status write records BUS_ERROR and the head count, sets the
        error interrupt and halts with no further write.
-     - Ring test with SLVERR on the status write, not yet written.
+     - ring_status_slverr.
    * - DR-14
      - An output base ending in 0xF60 is 32-byte aligned, yet a six-beat
        record crosses 4 KiB. Stream bursts can cross the same way.
      - Protocol violation
      - Objects are aligned to their burst size and stream bursts are cut at
        every 4 KiB boundary.
-     - Memory-model assertion on every top-level test, descriptor tests for
-       misaligned bases, not yet written.
+     - The memory model asserts in every top-level test that no burst
+       crosses 4 KiB. ring_invalid sends misaligned bases.
 
 Second review
 -------------
@@ -148,7 +156,8 @@ the specification before the affected unit was written.
      - Each parity bank holds two choice tables with independent row hashes,
        and a new key goes to the emptier bucket. Entries, stash and lookup
        rate are unchanged.
-     - Hash unit testbench and a large-frame build test, not yet written.
+     - Hash unit testbench and build_large (8,588 voxels). With random keys
+       the model places about 11,450 voxels before TABLE_FULL.
    * - DR-16
      - A release count left from the previous lap of the ring equals the
        state that released the WAIT descriptor at the same index, so the
@@ -157,7 +166,7 @@ the specification before the affected unit was written.
      - Head, tail and release are free-running 32-bit counts, and a WAIT
        descriptor waits until the signed difference of release and its own
        count is positive.
-     - Ring test across two laps, not yet written.
+     - ring_wait runs a two-entry ring over several laps.
    * - DR-17
      - Two z values that round to the same FP32 number tie, the first is
        taken as reference, and the other's exp argument is +100, so exp
@@ -166,8 +175,7 @@ the specification before the affected unit was written.
      - The arguments are taken relative to the largest e_j, so no argument
        is positive, and scales and biases are range-checked so nothing
        overflows.
-     - Attention unit test and a top-level dominant-logit test, not yet
-       written.
+     - Attention unit test and top-level attn_dominant.
    * - DR-18
      - Points on a vertical line of voxels all fall in one parity bank, so
        one single-port bank is read every cycle and writes cannot drain.
@@ -175,7 +183,7 @@ the specification before the affected unit was written.
      - Missed target
      - Each choice table is split into four sub-banks by row bits, and
        buffered writes drain into any sub-bank not being read.
-     - Hash unit testbench single-bank insert rate, not yet run.
+     - Hash unit testbench: 1.000 inserts a cycle on a single-bank stream.
    * - DR-19
      - It was not said whether RESUME after an error retries or skips the
        failed descriptor.
@@ -183,4 +191,4 @@ the specification before the affected unit was written.
      - The head advances past a failed descriptor, including a failed status
        write. RESUME goes on with the next one, and software requeues a job
        to retry it.
-     - Ring test of error, resume and the next descriptor, not yet written.
+     - ring_resume and ring_status_slverr.

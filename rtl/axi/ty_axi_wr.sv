@@ -101,7 +101,8 @@ module ty_axi_wr
   burst_t                               aw_r;
 
   // Beat buffer
-  buf_ent_t                             buf_r            [BUF_DEPTH];
+  // Written and read in the same cycle, so the buffer is a register file, not a RAM
+  buf_ent_t [BUF_DEPTH-1:0] buf_r;
   logic     [     PTR_W-1:0]            wr_ptr_r;
   logic     [     PTR_W-1:0]            rd_ptr_r;
   logic     [     PTR_W-1:0]            commit_ptr_r;
