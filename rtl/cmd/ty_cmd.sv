@@ -319,8 +319,8 @@ module ty_cmd
         wr_req_valid_r  <= 1'b1;
         wr_beat_valid_r <= 1'b1;
       end
-      if (i_wr_req_ready) wr_req_valid_r <= 1'b0;
-      if (i_wr_beat_ready) wr_beat_valid_r <= 1'b0;
+      if (o_wr_req_valid && i_wr_req_ready) wr_req_valid_r <= 1'b0;
+      if (o_wr_beat_valid && i_wr_beat_ready) wr_beat_valid_r <= 1'b0;
 
       // Retire and report
       if (retire) begin
