@@ -1,0 +1,343 @@
+// Write master ordering harness
+
+module fv_axi_wr
+  import ty_pta_pkg::*;
+(
+  input logic                           i_clk,
+  input logic                           i_rst_n,
+  input logic                           i_flush,
+  input logic     [WR_CLIENTS-1:0]      i_req_valid,
+  input wr_req_t  [WR_CLIENTS-1:0]      i_req,
+  input logic     [WR_CLIENTS-1:0]      i_beat_valid,
+  input wr_beat_t [WR_CLIENTS-1:0]      i_beat,
+  input logic                           i_awready,
+  input logic                           i_wready,
+  input logic                           i_bvalid,
+  input logic     [AXI_ID_W-1:0]        i_bid,
+  input logic     [1:0]                 i_bresp,
+  input logic                           i_pick,
+  input logic     [2:0]                 i_pick_beat
+);
+
+  localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
+  localparam int unsigned CNT_W = 6;
+  localparam int unsigned BEATS_W = 8;
+  localparam int unsigned SLICE_W = 2;
+  localparam int unsigned STRB_SLICE_W = 1;
+  localparam int unsigned ADDR_SLICE_W = 12;
+
+  typedef enum logic [1:0] {
+    T_IDLE,
+    T_QUEUED,
+    T_STREAM
+  } track_e;
+
+  logic [WR_CLIENTS-1:0] o_req_ready;
+  logic [WR_CLIENTS-1:0] o_beat_ready;
+  logic [WR_CLIENTS-1:0] o_done;
+  logic [WR_CLIENTS-1:0] o_done_err;
+  logic [WR_CLIENTS-1:0] o_pending;
+  logic                  o_idle;
+  logic                  o_err;
+  logic                  awvalid;
+  logic [AXI_ID_W-1:0]   awid;
+  addr_t                 awaddr;
+  logic [7:0]            awlen;
+  logic [2:0]            awsize;
+  logic [1:0]            awburst;
+  logic                  wvalid;
+  beat_t                 wdata;
+  strb_t                 wstrb;
+  logic                  wlast;
+  logic                  bready;
+
+  // Unit under proof
+  ty_axi_wr u_dut (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_flush        (i_flush),
+    .i_req_valid    (i_req_valid),
+    .o_req_ready    (o_req_ready),
+    .i_req          (i_req),
+    .i_beat_valid   (i_beat_valid),
+    .o_beat_ready   (o_beat_ready),
+    .i_beat         (i_beat),
+    .o_done         (o_done),
+    .o_done_err     (o_done_err),
+    .o_pending      (o_pending),
+    .o_idle         (o_idle),
+    .o_err          (o_err),
+    .o_m_axi_awvalid(awvalid),
+    .i_m_axi_awready(i_awready),
+    .o_m_axi_awid   (awid),
+    .o_m_axi_awaddr (awaddr),
+    .o_m_axi_awlen  (awlen),
+    .o_m_axi_awsize (awsize),
+    .o_m_axi_awburst(awburst),
+    .o_m_axi_wvalid (wvalid),
+    .i_m_axi_wready (i_wready),
+    .o_m_axi_wdata  (wdata),
+    .o_m_axi_wstrb  (wstrb),
+    .o_m_axi_wlast  (wlast),
+    .i_m_axi_bvalid (i_bvalid),
+    .o_m_axi_bready (bready),
+    .i_m_axi_bid    (i_bid),
+    .i_m_axi_bresp  (i_bresp)
+  );
+
+  // Start in reset
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge i_clk) past_valid <= 1'b1;
+
+  always_comb begin
+    if (!past_valid) assume (!i_rst_n);
+  end
+
+  // Handshakes seen at the ports
+  logic [WR_CLIENTS-1:0] accept;
+  logic [WR_CLIENTS-1:0] beat_fire;
+  logic                  aw_shown_r;
+  logic                  new_aw;
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  b_fire;
+  logic [CLIENT_W-1:0]   accept_client;
+  logic                  accept_any;
+
+  assign accept    = i_req_valid & o_req_ready;
+  assign beat_fire = i_beat_valid & o_beat_ready;
+  assign new_aw    = awvalid && !aw_shown_r;
+  assign aw_fire   = awvalid && i_awready;
+  assign w_fire    = wvalid && i_wready;
+  assign b_fire    = i_bvalid && bready;
+
+  always_comb begin
+    accept_any    = 1'b0;
+    accept_client = '0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (accept[c]) begin
+        accept_any    = 1'b1;
+        accept_client = CLIENT_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aw_shown_r <= 1'b0;
+    else aw_shown_r <= awvalid && !i_awready;
+  end
+
+  // Bursts of each client: accepted and not yet shown on AW, shown and not yet answered,
+  // handshaken and not yet answered; beats each client still owes
+  logic [WR_CLIENTS-1:0][CNT_W-1:0]   queued_r;
+  logic [WR_CLIENTS-1:0][CNT_W-1:0]   shown_r;
+  logic [WR_CLIENTS-1:0][CNT_W-1:0]   open_r;
+  logic [WR_CLIENTS-1:0][BEATS_W-1:0] owed_r;
+  logic [CNT_W-1:0]                   queued_total;
+  logic [BEATS_W-1:0]                 w_owed_r;
+  logic [BEATS_W-1:0]                 new_aw_beats;
+
+  assign new_aw_beats = BEATS_W'(awlen) + 1'b1;
+
+  always_comb begin
+    queued_total = '0;
+    for (int c = 0; c < WR_CLIENTS; c++) queued_total += queued_r[c];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+      shown_r  <= '0;
+      open_r   <= '0;
+      owed_r   <= '0;
+      w_owed_r <= '0;
+    end else begin
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        logic [CNT_W-1:0]   queued;
+        logic [CNT_W-1:0]   shown;
+        logic [BEATS_W-1:0] owed;
+        queued = queued_r[c] + CNT_W'(accept[c]);
+        shown  = shown_r[c];
+        owed   = owed_r[c] - BEATS_W'(beat_fire[c]);
+        if (accept[c]) owed += BEATS_W'(i_req[c].len) + 1'b1;
+        if (new_aw && awid == AXI_ID_W'(c)) begin
+          queued -= 1'b1;
+          shown += 1'b1;
+        end
+        if (b_fire && i_bid == AXI_ID_W'(c)) shown -= 1'b1;
+        if (i_flush) begin
+          queued = '0;
+          owed   = '0;
+        end
+        queued_r[c] <= queued;
+        shown_r[c]  <= shown;
+        owed_r[c]   <= owed;
+        open_r[c]   <= open_r[c] + CNT_W'(aw_fire && awid == AXI_ID_W'(c))
+                     - CNT_W'(b_fire && i_bid == AXI_ID_W'(c));
+      end
+      w_owed_r <= w_owed_r + (new_aw ? new_aw_beats : '0) - BEATS_W'(w_fire);
+    end
+  end
+
+  // Follow one accepted burst, picked freely, and one of its beats
+  track_e               track_r;
+  logic [CLIENT_W-1:0]  t_client_r;
+  logic [ADDR_SLICE_W-1:0] t_addr_r;
+  logic [AXI_LEN_W-1:0] t_len_r;
+  logic [2:0]           t_beat_r;
+  logic [SLICE_W-1:0]   t_data_r;
+  logic [STRB_SLICE_W-1:0] t_strb_r;
+  logic [BEATS_W-1:0]   t_skip_r;
+  logic [BEATS_W-1:0]   t_got_r;
+  logic [CNT_W-1:0]     t_aw_ahead_r;
+  logic [BEATS_W-1:0]   t_w_ahead_r;
+  logic [BEATS_W-1:0]   t_w_index_r;
+  logic                 t_start;
+  logic                 t_collect;
+  logic                 aw_ours;
+  logic                 w_ours;
+  logic [BEATS_W-1:0]   w_index;
+
+  assign t_start   = (track_r == T_IDLE) && accept_any && i_pick;
+  assign t_collect = (track_r == T_QUEUED) && beat_fire[t_client_r] && t_skip_r == '0 &&
+                     t_got_r <= BEATS_W'(t_len_r);
+  assign aw_ours   = (track_r == T_QUEUED) && new_aw && t_aw_ahead_r == '0;
+  assign w_ours    = w_fire && (((track_r == T_STREAM) && t_w_ahead_r == '0) ||
+                                (aw_ours && w_owed_r == '0));
+  assign w_index   = (track_r == T_STREAM) ? t_w_index_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= T_IDLE;
+    end else begin
+      unique case (track_r)
+        T_IDLE: begin
+          if (t_start) begin
+            track_r      <= T_QUEUED;
+            t_client_r   <= accept_client;
+            t_addr_r     <= i_req[accept_client].addr[ADDR_SLICE_W-1:0];
+            t_len_r      <= i_req[accept_client].len;
+            t_beat_r     <= i_pick_beat;
+            t_skip_r     <= owed_r[accept_client] - BEATS_W'(beat_fire[accept_client]);
+            t_got_r      <= '0;
+            t_aw_ahead_r <= queued_total - CNT_W'(new_aw);
+          end
+        end
+        T_QUEUED: begin
+          if (beat_fire[t_client_r]) begin
+            if (t_skip_r != '0) t_skip_r <= t_skip_r - 1'b1;
+            else if (t_collect) t_got_r <= t_got_r + 1'b1;
+          end
+          if (new_aw && t_aw_ahead_r != '0) t_aw_ahead_r <= t_aw_ahead_r - 1'b1;
+          if (aw_ours) begin
+            track_r     <= (w_ours && t_len_r == '0) ? T_IDLE : T_STREAM;
+            t_w_ahead_r <= w_owed_r - BEATS_W'(w_fire && !w_ours);
+            t_w_index_r <= BEATS_W'(w_ours);
+          end else if (i_flush) begin
+            track_r <= T_IDLE;
+          end
+        end
+        T_STREAM: begin
+          if (w_fire && t_w_ahead_r != '0) t_w_ahead_r <= t_w_ahead_r - 1'b1;
+          if (w_ours) begin
+            t_w_index_r <= t_w_index_r + 1'b1;
+            if (t_w_index_r == BEATS_W'(t_len_r)) track_r <= T_IDLE;
+          end
+        end
+        default: track_r <= T_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_collect && t_got_r == BEATS_W'(t_beat_r)) begin
+      t_data_r <= i_beat[t_client_r].data[SLICE_W-1:0];
+      t_strb_r <= i_beat[t_client_r].strb[STRB_SLICE_W-1:0];
+    end
+  end
+
+  // Clients ask for 1 to 8 beats; responses come only for handshaken bursts
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
+    f_req_len :
+    assume property (@(posedge i_clk) !i_rst_n || !i_req_valid[c] ||
+                     i_req[c].len < AXI_LEN_W'(WR_MAX_BEATS));
+  end
+  f_b_expected :
+  assume property (@(posedge i_clk) !i_rst_n || !i_bvalid ||
+                   (i_bid < AXI_ID_W'(WR_CLIENTS) && open_r[i_bid[CLIENT_W-1:0]] != '0));
+
+  // Order of bursts and beats, in the prover's form
+`ifndef ACCOUNT_ONLY
+  p_aw_buffered :
+  assert property (@(posedge i_clk) !i_rst_n || !aw_ours || t_got_r == BEATS_W'(t_len_r) + 1'b1);
+  p_aw_order :
+  assert property (@(posedge i_clk) !i_rst_n || !aw_ours || (awid == AXI_ID_W'(t_client_r) &&
+                   awaddr[ADDR_SLICE_W-1:0] == t_addr_r && awlen == t_len_r));
+  p_w_last :
+  assert property (@(posedge i_clk) !i_rst_n || !w_ours || wlast == (w_index == BEATS_W'(t_len_r)));
+  p_w_data :
+  assert property (@(posedge i_clk) !i_rst_n || !w_ours || w_index != BEATS_W'(t_beat_r) ||
+                   (wdata[SLICE_W-1:0] == t_data_r && wstrb[STRB_SLICE_W-1:0] == t_strb_r));
+`endif
+
+  // Accounting of bursts and responses, in the prover's form
+`ifndef ORDER_ONLY
+  p_aw_known :
+  assert property (@(posedge i_clk) !i_rst_n || !new_aw || queued_total != '0);
+  p_w_known :
+  assert property (@(posedge i_clk) !i_rst_n || !wvalid || w_owed_r != '0 || new_aw);
+  p_w_no_wait :
+  assert property (@(posedge i_clk) !i_rst_n || w_owed_r == '0 || wvalid);
+  p_idle :
+  assert property (@(posedge i_clk) !i_rst_n || o_idle == (queued_r == '0 && shown_r == '0));
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_route
+    p_pending :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     o_pending[c] == (queued_r[c] != '0 || shown_r[c] != '0));
+    p_done :
+    assert property (@(posedge i_clk) !past_valid || !i_rst_n || !$past(i_rst_n) ||
+                     (o_done[c] == $past(b_fire && i_bid == AXI_ID_W'(c)) &&
+                      o_done_err[c] == $past(b_fire && i_bid == AXI_ID_W'(c) && i_bresp[1])));
+  end
+`endif
+
+`ifndef FORMAL
+  // The same properties as concurrent assertions
+  s_aw_buffered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_ours |-> t_got_r == BEATS_W'(t_len_r) + 1'b1);
+  s_aw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_ours |-> awid == AXI_ID_W'(t_client_r) && awaddr[ADDR_SLICE_W-1:0] == t_addr_r &&
+                awlen == t_len_r);
+  s_w_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_ours |-> wlast == (w_index == BEATS_W'(t_len_r)));
+  s_w_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_ours && w_index == BEATS_W'(t_beat_r) |->
+      wdata[SLICE_W-1:0] == t_data_r && wstrb[STRB_SLICE_W-1:0] == t_strb_r);
+  s_aw_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_aw |-> queued_total != '0);
+  s_w_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wvalid && !new_aw |-> w_owed_r != '0);
+  s_w_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_owed_r != '0 |-> wvalid);
+  s_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle == (queued_r == '0 && shown_r == '0));
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_route_sva
+    s_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pending[c] == (queued_r[c] != '0 || shown_r[c] != '0));
+    s_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire && i_bid == AXI_ID_W'(c) |=> o_done[c] && o_done_err[c] == $past(i_bresp[1]));
+    s_done_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(b_fire && i_bid == AXI_ID_W'(c)) |=> !o_done[c] && !o_done_err[c]);
+  end
+`endif
+
+endmodule

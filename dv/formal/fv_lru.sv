@@ -1,0 +1,138 @@
+// Release list harness
+
+module fv_lru
+  import ty_pta_pkg::*;
+  import ty_kvc_pkg::*;
+(
+  input logic                      i_clk,
+  input logic                      i_rst_n,
+  input logic                      i_clear,
+  input logic [1:0]                i_take_valid,
+  input logic [1:0][SLOT_W-1:0]    i_take_slot,
+  input logic [1:0]                i_take_is_hit,
+  input logic [2:0]                i_append_valid,
+  input logic [2:0][SLOT_W-1:0]    i_append_slot
+);
+
+  typedef logic [KVC_SLOTS-1:0] slot_vec_t;
+
+  logic                        unlink_room;
+  logic [FRONT-1:0]            front_valid;
+  logic [FRONT-1:0][SLOT_W-1:0] front_slot;
+  slot_vec_t                   free;
+  logic [1:0][KVC_SLOTS-1:0]   take_hit;
+
+  // A hit names its slot in the hit vector, an allocation leaves the vector empty
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      take_hit[i] = i_take_is_hit[i] ? slot_vec_t'(1) << i_take_slot[i] : '0;
+    end
+  end
+
+  // Unit under proof
+  ty_kvc_lru u_dut (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clear       (i_clear),
+    .i_take_valid  (i_take_valid),
+    .i_take_slot   (i_take_slot),
+    .i_take_hit    (take_hit),
+    .i_append_valid(i_append_valid),
+    .i_append_slot (i_append_slot),
+    .o_unlink_room (unlink_room),
+    .o_front_valid (front_valid),
+    .o_front_slot  (front_slot),
+    .o_free        (free)
+  );
+
+  // Start in reset
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge i_clk) past_valid <= 1'b1;
+
+  always_comb begin
+    if (!past_valid) assume (!i_rst_n);
+  end
+
+  // Pinned slots: taken and not yet released
+  slot_vec_t pinned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pinned_r <= '0;
+    end else begin
+      for (int k = 0; k < 3; k++) if (i_append_valid[k]) pinned_r[i_append_slot[k]] <= 1'b0;
+      for (int i = 0; i < 2; i++) if (i_take_valid[i]) pinned_r[i_take_slot[i]] <= 1'b1;
+    end
+  end
+
+  // Slots still linked in the list, from the unit's own removals
+  slot_vec_t linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      linked_r <= '1;
+    end else begin
+      if (u_dut.rm_valid) linked_r[u_dut.rm_node[SLOT_W-1:0]] <= 1'b0;
+      for (int k = 0; k < 3; k++) if (i_append_valid[k]) linked_r[i_append_slot[k]] <= 1'b1;
+    end
+  end
+
+  // Callers: allocate only front slots, take with room, release only pinned slots whose unlink
+  // has finished, once a cycle
+  logic calm;
+
+  assign calm = i_rst_n && !i_clear;
+
+  for (genvar i = 0; i < 2; i++) begin : g_take
+    f_alloc_front :
+    assume property (@(posedge i_clk) !calm || !i_take_valid[i] || i_take_is_hit[i] ||
+                     (front_valid[0] && front_slot[0] == i_take_slot[i]) ||
+                     (front_valid[1] && front_slot[1] == i_take_slot[i]));
+    f_take_room :
+    assume property (@(posedge i_clk) !calm || !i_take_valid[i] || unlink_room);
+  end
+  f_take_distinct :
+  assume property (@(posedge i_clk) !calm || !(&i_take_valid) || i_take_slot[0] != i_take_slot[1]);
+  for (genvar k = 0; k < 3; k++) begin : g_append
+    f_append_pinned :
+    assume property (@(posedge i_clk) !calm || !i_append_valid[k] ||
+                     (pinned_r[i_append_slot[k]] && !linked_r[i_append_slot[k]] &&
+                      !(i_take_valid[0] && i_take_slot[0] == i_append_slot[k]) &&
+                      !(i_take_valid[1] && i_take_slot[1] == i_append_slot[k])));
+    for (genvar m = 0; m < k; m++) begin : g_pair
+      f_append_distinct :
+      assume property (@(posedge i_clk) !calm || !(i_append_valid[k] && i_append_valid[m]) ||
+                       i_append_slot[k] != i_append_slot[m]);
+    end
+  end
+
+  // Properties in the prover's form
+  p_free_exact :
+  assert property (@(posedge i_clk) !i_rst_n || free == ~pinned_r);
+  p_front_packed :
+  assert property (@(posedge i_clk) !i_rst_n || !front_valid[1] || front_valid[0]);
+  p_front_distinct :
+  assert property (@(posedge i_clk) !i_rst_n || !(&front_valid) || front_slot[0] != front_slot[1]);
+  for (genvar f = 0; f < FRONT; f++) begin : g_front
+    p_victim_unpinned :
+    assert property (@(posedge i_clk) !i_rst_n || !front_valid[f] || !pinned_r[front_slot[f]]);
+`ifndef FORMAL
+    s_victim_unpinned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_valid[f] |-> !pinned_r[front_slot[f]]);
+`endif
+  end
+
+`ifndef FORMAL
+  // The same properties as concurrent assertions
+  s_free_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free == ~pinned_r);
+  s_front_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front_valid[1] |-> front_valid[0]);
+  s_front_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &front_valid |-> front_slot[0] != front_slot[1]);
+`endif
+
+endmodule

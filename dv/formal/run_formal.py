@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Run the formal proofs and the simulation of their harnesses."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "formal"
+BUILD = ROOT / "build" / "formal"
+SIM_RUN = ROOT / "tools" / "sim-run"
+
+# Proofs: name, .sby file, task
+PROOFS = [
+    ("fifo4", "fv_queue.sby", "fifo4"),
+    ("fifo3", "fv_queue.sby", "fifo3"),
+    ("skid", "fv_queue.sby", "skid"),
+    ("cmd", "fv_cmd.sby", "proof"),
+    ("cmd_ready_early", "fv_cmd.sby", "ready_early"),
+    ("axi_wr_account", "fv_axi_wr.sby", "account"),
+    ("axi_wr_order", "fv_axi_wr.sby", "order"),
+    ("lru", "fv_lru.sby", ""),
+]
+
+# Simulations of the harnesses: name, file list, top, seed
+SIMS = [
+    ("sim_queue", "dv/formal/fv_sim.f", "fv_queue_tb", 1),
+    ("sim_axi_wr", "dv/formal/fv_sim.f", "fv_axi_wr_tb", 1),
+    ("sim_cmd", "dv/formal/fv_sim.f", "fv_cmd_tb", 1),
+]
+
+# The release list is proved with 8 cache slots, from a copy of the package
+SLOTS_LINE = "localparam int unsigned KVC_SLOTS = 128;"
+SLOTS_SMALL = "localparam int unsigned KVC_SLOTS = 8;"
+
+# Checks whose failure is a listed known issue
+KNOWN = {}
+
+
+def run_proof(proof, timeout):
+    name, sby, task = proof
+    work = BUILD / name
+    log_path = BUILD / f"{name}.log"
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            step = subprocess.run(["sby", "-f", sby, *([task] if task else []), "-d", str(work)],
+                                  cwd=HERE,
+                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return name, "TIMEOUT", "wall-clock time-out", time.time() - start
+    text = log_path.read_text(errors="replace")
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    status = done[-1][0] if done else "ERROR"
+    if step.returncode != 0 and status == "PASS":
+        status = "ERROR"
+    detail = ""
+    failed = re.findall(r"[Aa]ssert(?:ion)? failed in \S+: (\S+)|failed assertion (\S+)", text)
+    if failed:
+        detail = "failed " + ", ".join(sorted({(a or b).split(".")[-1] for a, b in failed}))
+    elif status != "PASS":
+        detail = f"see {log_path.relative_to(ROOT)}"
+    return name, status, detail, time.time() - start
+
+
+def run_sim(sim, timeout):
+    name, flist, top, seed = sim
+    log_path = BUILD / f"{name}.log"
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            step = subprocess.run([str(SIM_RUN), flist, top, str(seed)], cwd=ROOT, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return name, "TIMEOUT", "wall-clock time-out", time.time() - start
+    text = log_path.read_text(errors="replace")
+    passed = step.returncode == 0 and re.search(r"\bPASSED\b", text) is not None \
+        and re.search(r"\bERROR\b|\bFAIL", text) is None
+    detail = "" if passed else f"exit {step.returncode}, see {log_path.relative_to(ROOT)}"
+    return name, "PASS" if passed else "FAIL", detail, time.time() - start
+
+
+def reduce_package():
+    text = (ROOT / "rtl" / "pkg" / "ty_pta_pkg.sv").read_text()
+    if text.count(SLOTS_LINE) != 1:
+        raise SystemExit(f"cannot reduce the slot count: '{SLOTS_LINE}' not found once")
+    gen = BUILD / "gen"
+    gen.mkdir(parents=True, exist_ok=True)
+    (gen / "ty_pta_pkg.sv").write_text(text.replace(SLOTS_LINE, SLOTS_SMALL))
+    print(f"package with 8 cache slots written to {gen.relative_to(ROOT)}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-k", action="append", default=[], help="run checks matching a pattern")
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    reduce_package()
+    pick = lambda n: not args.k or any(re.search(k, n) for k in args.k)
+    jobs = [(run_proof, p) for p in PROOFS if pick(p[0])] + \
+           [(run_sim, s) for s in SIMS if pick(s[0])]
+    print(f"running {len(jobs)} formal checks, {args.j} at a time", flush=True)
+
+    begin = time.time()
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        futures = [pool.submit(fn, item, args.timeout) for fn, item in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, detail, secs = future.result()
+            known = status != "PASS" and name in KNOWN
+            tag = "KNOWN" if known else status
+            note = f"  ({KNOWN[name]})" if known else ""
+            print(f"{tag:7} {name:16} {secs:6.1f} s  {detail}{note}", flush=True)
+            results.append((name, status))
+
+    failed = [n for n, s in results if s != "PASS" and n not in KNOWN]
+    known = [n for n, s in results if s != "PASS" and n in KNOWN]
+    passed = [n for n, s in results if s == "PASS"]
+    if known:
+        print(f"known failures: {len(known)} ({', '.join(known)})")
+    print(f"{len(passed)} passed, {len(failed)} failed, {time.time() - begin:.0f} s in all")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
