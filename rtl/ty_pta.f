@@ -46,7 +46,7 @@ rtl/attn/ty_fp_exp.sv
 rtl/attn/ty_fp_recip.sv
 rtl/attn/ty_attn_bias.sv
 rtl/attn/ty_attn_mac.sv
-rtl/attn/ty_attn_pack.sv
+rtl/attn/ty_attn_stage.sv
 rtl/attn/ty_attn_sm_ref.sv
 rtl/attn/ty_attn_sm_max.sv
 rtl/attn/ty_attn_sm_exp.sv

@@ -1,6 +1,8 @@
 rtl/pkg/ty_pta_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
+rtl/common/ty_ram_macro.sv
+rtl/common/ty_ram_sp.sv
 rtl/attn/ty_fp_tables_pkg.sv
 rtl/attn/ty_attn_pkg.sv
 rtl/attn/ty_fp_mul.sv
@@ -9,7 +11,7 @@ rtl/attn/ty_fp_exp.sv
 rtl/attn/ty_fp_recip.sv
 rtl/attn/ty_attn_bias.sv
 rtl/attn/ty_attn_mac.sv
-rtl/attn/ty_attn_pack.sv
+rtl/attn/ty_attn_stage.sv
 rtl/attn/ty_attn_sm_ref.sv
 rtl/attn/ty_attn_sm_max.sv
 rtl/attn/ty_attn_sm_exp.sv

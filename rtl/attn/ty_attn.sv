@@ -51,7 +51,6 @@ module ty_attn
   localparam int unsigned AV_LAT = 4;
   localparam int unsigned GRP_CNT_W = $clog2(GROUP_DEPTH + 1);
   localparam int unsigned RES_CNT_W = $clog2(RESULT_QUERIES + 1);
-  localparam int unsigned SPAN_W = 4;
 
   logic clear;
   assign clear = i_flush || i_start;
@@ -76,19 +75,21 @@ module ty_attn
     end
   end
 
-  // Input staging
-  logic     qrow_valid;
-  logic     qrow_pop;
-  qrow_t    qrow;
-  logic     k_valid;
-  logic     k_pop;
-  logic     v_valid;
-  logic     v_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // Row counts mark the start of a query, and V offsets repeat those of K
-  kv_beat_t k_beat;
-  kv_beat_t v_beat;
-  // verilator lint_on UNUSEDSIGNAL
+  // Hold the input readies low while in reset, because the queues reset ready
+  logic live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) live_r <= 1'b0;
+    else live_r <= 1'b1;
+  end
+
+  // Query rows
+  logic  qrow_valid;
+  logic  qrow_room;
+  logic  qrow_pop;
+  qrow_t qrow;
+
+  assign o_qrow_ready = qrow_room && live_r;
 
   ty_fifo #(
       .DATA_W($bits(qrow_t)),
@@ -97,50 +98,12 @@ module ty_attn
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(clear),
-      .i_valid(i_qrow_valid),
-      .o_ready(o_qrow_ready),
+      .i_valid(i_qrow_valid && live_r),
+      .o_ready(qrow_room),
       .i_data (i_qrow),
       .o_valid(qrow_valid),
       .i_ready(qrow_pop),
       .o_data (qrow),
-      // verilator lint_off PINCONNECTEMPTY
-      // Occupancy is not needed
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  ty_fifo #(
-      .DATA_W($bits(kv_beat_t)),
-      .DEPTH (2)
-  ) u_k_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(clear),
-      .i_valid(i_k_valid),
-      .o_ready(o_k_ready),
-      .i_data (i_k),
-      .o_valid(k_valid),
-      .i_ready(k_pop),
-      .o_data (k_beat),
-      // verilator lint_off PINCONNECTEMPTY
-      // Occupancy is not needed
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  ty_fifo #(
-      .DATA_W($bits(kv_beat_t)),
-      .DEPTH (2)
-  ) u_v_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(clear),
-      .i_valid(i_v_valid),
-      .o_ready(o_v_ready),
-      .i_data (i_v),
-      .o_valid(v_valid),
-      .i_ready(v_pop),
-      .o_data (v_beat),
       // verilator lint_off PINCONNECTEMPTY
       // Occupancy is not needed
       .o_count()
@@ -175,147 +138,188 @@ module ty_attn
     assign bias_table       = '0;
   end
 
-  // Q.K issue, one K beat a cycle, with room in the group queue for what
-  // the beat completes
-  logic                           qk_go;
-  logic                           av_go;
-  logic    [GROUP_CNT_W-1:0]      k_count;
-  logic    [     SPAN_W-1:0]      qk_total;
-  logic    [            1:0]      qk_groups;
-  logic    [GROUP_CNT_W-1:0]      qk_carry_r;
-  logic                           qk_block_r;
-  logic    [  GRP_CNT_W-1:0]      grp_used_r;
-  logic                           group_pop;
-  logic    [      MAX_C-1:0][7:0] q_masked;
-  qk_tag_t                        qk_tag;
+  // K staging
+  logic                                              k_room;
+  logic                                              k_staged;
+  query_idx_t                                        k_qidx;
+  logic       [  STAGE_CNT_W-1:0]                    k_count;
+  logic       [        MAX_K-1:0][OFFSET_W-1:0]      k_off;
+  logic       [GATHER_POINTS-1:0][   MAX_C-1:0][7:0] k_rows;
+  logic                                              qk_go;
+  logic                                              qk_last;
+  logic       [  STAGE_ROW_W-1:0]                    qk_group_r;
 
-  always_comb begin
-    k_count = '0;
-    for (int g = 0; g < GATHER_POINTS; g++) k_count = k_count + GROUP_CNT_W'(k_beat.valid[g]);
-    qk_total = SPAN_W'(qk_carry_r) + SPAN_W'(k_count);
-    if (k_beat.last) qk_groups = (qk_total > SPAN_W'(GATHER_POINTS)) ? 2'd2 : 2'd1;
-    else qk_groups = (qk_total >= SPAN_W'(GATHER_POINTS)) ? 2'd1 : 2'd0;
-    for (int c = 0; c < MAX_C; c++) q_masked[c] = (c < (1 << c_log2_r)) ? qrow.q[c] : 8'd0;
-    qk_tag.qidx  = k_beat.qidx;
-    qk_tag.last  = k_beat.last;
-    qk_tag.count = k_count;
-    qk_tag.off   = BIAS_EN ? k_beat.off : '0;
-  end
+  assign o_k_ready = k_room && live_r;
 
-  assign qk_go = k_valid && qrow_valid && bias_ready && !av_go && !qk_block_r
-      && (grp_used_r <= GRP_CNT_W'(GROUP_DEPTH - 2));
-  assign k_pop = qk_go;
-  assign qrow_pop = qk_go && k_beat.last;
+  ty_attn_stage #(
+      .KEEP_OFF(BIAS_EN)
+  ) u_k_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (clear),
+      .i_beat_valid(i_k_valid && live_r),
+      .o_beat_ready(k_room),
+      .i_beat      (i_k),
+      .o_valid     (k_staged),
+      .o_qidx      (k_qidx),
+      .o_count     (k_count),
+      .o_off       (k_off),
+      .i_rd_en     (qk_go),
+      .i_rd_row    (qk_group_r),
+      .i_rd_banks  ('1),
+      .i_rd_done   (qk_go && qk_last),
+      .o_rows      (k_rows)
+  );
 
-  // A final beat that overfills a group leaves its rest for the next
-  // cycle, so the following cycle issues no Q.K to keep the packer free
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      qk_carry_r <= '0;
-      qk_block_r <= 1'b0;
-      grp_used_r <= '0;
-    end else begin
-      if (qk_go) begin
-        if (k_beat.last) qk_carry_r <= '0;
-        else if (qk_total >= SPAN_W'(GATHER_POINTS)) qk_carry_r <= GROUP_CNT_W'(qk_total - 4'd4);
-        else qk_carry_r <= GROUP_CNT_W'(qk_total);
-      end
-      qk_block_r <= qk_go && k_beat.last && (qk_total > SPAN_W'(GATHER_POINTS));
-      grp_used_r <= grp_used_r + (qk_go ? GRP_CNT_W'(qk_groups) : '0) - GRP_CNT_W'(group_pop);
-    end
-  end
+  // V staging
+  logic                                           v_room;
+  logic                                           v_staged;
+  query_idx_t                                     v_qidx;
+  logic       [  STAGE_CNT_W-1:0]                 v_count;
+  logic       [GATHER_POINTS-1:0][MAX_C-1:0][7:0] v_rows;
+  logic                                           av_go;
+  logic                                           av_last;
+  logic       [       PAIR_W-1:0]                 av_pair_r;
+  logic       [GATHER_POINTS-1:0]                 av_banks;
+
+  assign o_v_ready = v_room && live_r;
+  assign av_banks  = av_pair_r[0] ? 4'b1100 : 4'b0011;
+
+  ty_attn_stage #(
+      .KEEP_OFF(1'b0)
+  ) u_v_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (clear),
+      .i_beat_valid(i_v_valid && live_r),
+      .o_beat_ready(v_room),
+      .i_beat      (i_v),
+      .o_valid     (v_staged),
+      .o_qidx      (v_qidx),
+      .o_count     (v_count),
+      // verilator lint_off PINCONNECTEMPTY
+      // Offsets only matter for the bias, which comes with K
+      .o_off       (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_rd_en     (av_go),
+      .i_rd_row    (av_pair_r[PAIR_W-1:1]),
+      .i_rd_banks  (av_banks),
+      .i_rd_done   (av_go && av_last),
+      .o_rows      (v_rows)
+  );
 
   // Weights from the softmax
-  logic                                wrow_valid;
-  sm_wrow_t                            wrow;
-  logic                                wrow_pop;
-  logic                                wsum_valid;
-  sm_wsum_t                            wsum_head;
-  logic                                wsum_pop;
-  logic                                sm_done;
-  query_idx_t                          sm_done_qidx;
+  logic                              wrow_valid;
+  sm_wrow_t                          wrow;
+  logic                              wsum_valid;
+  sm_wsum_t                          wsum_head;
+  logic                              sm_done;
+  query_idx_t                        sm_done_qidx;
+  logic                              group_pop;
 
-  // A.V issue, up to two keys a cycle. Slot 0 takes even keys and slot 1
-  // odd keys, so each cycle uses one weight row.
-  logic       [GATHER_POINTS-1:0]      v_used_r;
-  logic       [GATHER_POINTS-1:0]      remaining;
-  logic       [GATHER_POINTS-1:0]      taken;
-  logic       [              1:0]      first_g;
-  logic                                has_key;
-  logic       [     ROW_KEYS-1:0]      slot_used;
-  logic       [     ROW_KEYS-1:0][1:0] slot_g;
-  logic                                beat_done;
-  logic                                op_last;
-  logic                                wrow_done;
-  logic       [    SEL_CNT_W-1:0]      av_key_r;
-  logic                                av_first_r;
-  logic       [    RES_CNT_W-1:0]      res_used_r;
-  logic                                res_pop;
+  // Q.K issue: one group of four keys a cycle from a complete query, with
+  // room in the group queue reserved at issue
+  logic       [STAGE_CNT_W-1:0]      qk_base;
+  logic       [GROUP_CNT_W-1:0]      qk_left;
+  logic       [GROUP_CNT_W-1:0]      qk_keys;
+  logic       [  GRP_CNT_W-1:0]      grp_used_r;
+  logic       [      MAX_C-1:0][7:0] q_masked;
+  qk_tag_t                           qk_tag;
 
   always_comb begin
-    remaining = v_beat.valid & ~v_used_r;
-    first_g   = '0;
-    has_key   = 1'b0;
-    for (int g = GATHER_POINTS - 1; g >= 0; g--) begin
-      if (remaining[g]) begin
-        first_g = 2'(g);
-        has_key = 1'b1;
-      end
+    qk_base = STAGE_CNT_W'({qk_group_r, 2'b00});
+    qk_left = GROUP_CNT_W'(k_count - qk_base);
+    qk_last = k_count <= qk_base + STAGE_CNT_W'(GATHER_POINTS);
+    qk_keys = qk_last ? qk_left : GROUP_CNT_W'(GATHER_POINTS);
+    for (int c = 0; c < MAX_C; c++) q_masked[c] = (c < (1 << c_log2_r)) ? qrow.q[c] : 8'd0;
+    qk_tag.qidx  = k_qidx;
+    qk_tag.last  = qk_last;
+    qk_tag.count = qk_keys;
+    for (int g = 0; g < GATHER_POINTS; g++) begin
+      qk_tag.off[g] = (GROUP_CNT_W'(g) < qk_keys) ? k_off[{qk_group_r, 2'(g)}] : '0;
     end
-    slot_used = '0;
-    slot_g[0] = first_g;
-    slot_g[1] = av_key_r[0] ? first_g : first_g + 1'b1;
-    taken     = '0;
-    if (has_key) begin
-      taken[first_g] = 1'b1;
-      if (av_key_r[0]) begin
-        slot_used[1] = 1'b1;
-      end else begin
-        slot_used[0] = 1'b1;
-        if (first_g != 2'd3 && remaining[first_g+1'b1]) begin
-          slot_used[1]        = 1'b1;
-          taken[first_g+1'b1] = 1'b1;
+  end
+
+  assign qk_go = k_staged && qrow_valid && bias_ready && (grp_used_r < GRP_CNT_W'(GROUP_DEPTH));
+  assign qrow_pop = qk_go && qk_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      qk_group_r <= '0;
+      grp_used_r <= '0;
+    end else begin
+      if (qk_go) qk_group_r <= qk_last ? '0 : qk_group_r + 1'b1;
+      grp_used_r <= grp_used_r + GRP_CNT_W'(qk_go) - GRP_CNT_W'(group_pop);
+    end
+  end
+
+  // A.V issue: the two keys of one weight row a cycle. Q.K goes first,
+  // because its query then enters the long softmax latency sooner, and the
+  // cache holds each selection until its V request.
+  logic [RES_CNT_W-1:0] res_used_r;
+  logic                 res_pop;
+
+  assign av_last = wrow.last;
+  assign av_go = v_staged && wrow_valid && wsum_valid && !qk_go
+      && !(av_last && res_used_r >= RES_CNT_W'(RESULT_QUERIES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) av_pair_r <= '0;
+    else if (av_go) av_pair_r <= av_last ? '0 : av_pair_r + 1'b1;
+  end
+
+  // Operands, registered beside the staging read
+  logic                                                  mac_qk_r;
+  logic                                                  mac_av_r;
+  logic                                                  mac_first_r;
+  logic                                                  mac_last_r;
+  qk_tag_t                                               mac_tag_r;
+  logic    [GATHER_POINTS-1:0]                           mac_k_keys_r;
+  logic    [     ROW_KEYS-1:0]                           mac_v_keys_r;
+  logic                                                  mac_v_high_r;
+  logic    [        MAX_C-1:0][       7:0]               mac_q_r;
+  logic    [     ROW_KEYS-1:0][ MAX_H-1:0][WEIGHT_W-1:0] mac_w_r;
+  logic    [        MAX_H-1:0][WSUM_W-1:0]               mac_wsum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      mac_qk_r <= 1'b0;
+      mac_av_r <= 1'b0;
+    end else begin
+      mac_qk_r <= qk_go;
+      mac_av_r <= av_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (qk_go) begin
+      mac_tag_r <= qk_tag;
+      mac_q_r   <= q_masked;
+      for (int g = 0; g < GATHER_POINTS; g++) mac_k_keys_r[g] <= GROUP_CNT_W'(g) < qk_keys;
+    end
+    if (av_go) begin
+      mac_first_r  <= (av_pair_r == '0);
+      mac_last_r   <= av_last;
+      mac_v_keys_r <= wrow.key_valid;
+      mac_v_high_r <= av_pair_r[0];
+      mac_wsum_r   <= wsum_head.wsum;
+      for (int b = 0; b < ROW_KEYS; b++) begin
+        for (int h = 0; h < MAX_H; h++) begin
+          mac_w_r[b][h] <= wrow.key_valid[b] ? wrow.weight[b*MAX_H+h] : '0;
         end
       end
     end
-    beat_done = ((remaining & ~taken) == '0);
-    op_last   = beat_done && v_beat.last;
-    wrow_done = slot_used[1] || (slot_used[0] && !wrow.key_valid[1]) || (wrow.key_valid == '0);
   end
 
-  assign av_go = v_valid && wrow_valid && wsum_valid
-      && !(op_last && res_used_r >= RES_CNT_W'(RESULT_QUERIES));
-  assign v_pop = av_go && beat_done;
-  assign wrow_pop = av_go && wrow_done;
-  assign wsum_pop = av_go && op_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      v_used_r   <= '0;
-      av_key_r   <= '0;
-      av_first_r <= 1'b1;
-    end else if (av_go) begin
-      v_used_r   <= beat_done ? '0 : v_used_r | taken;
-      av_key_r   <= op_last ? '0 : av_key_r + SEL_CNT_W'(slot_used[0]) + SEL_CNT_W'(slot_used[1]);
-      av_first_r <= op_last;
-    end
-  end
-
-  // Zero the rows of empty gather lanes, so their unwritten bank data never reaches a sum
-  logic [GATHER_POINTS-1:0][MAX_C-1:0][7:0] k_rows;
+  // Zero the rows of absent keys, so unwritten staging data never reaches a sum
+  logic [GATHER_POINTS-1:0][MAX_C-1:0][7:0] mac_k;
+  logic [     ROW_KEYS-1:0][MAX_C-1:0][7:0] mac_v;
 
   always_comb begin
-    for (int g = 0; g < GATHER_POINTS; g++) k_rows[g] = k_beat.valid[g] ? k_beat.row[g] : '0;
-  end
-
-  // Operands of the shared lanes
-  logic [ROW_KEYS-1:0][MAX_H-1:0][WEIGHT_W-1:0] av_w;
-  logic [ROW_KEYS-1:0][MAX_C-1:0][         7:0] av_v;
-
-  always_comb begin
+    for (int g = 0; g < GATHER_POINTS; g++) mac_k[g] = mac_k_keys_r[g] ? k_rows[g] : '0;
     for (int b = 0; b < ROW_KEYS; b++) begin
-      av_v[b] = slot_used[b] ? v_beat.row[slot_g[b]] : '0;
-      for (int h = 0; h < MAX_H; h++) av_w[b][h] = slot_used[b] ? wrow.weight[b*MAX_H+h] : '0;
+      mac_v[b] = '0;
+      if (mac_v_keys_r[b]) mac_v[b] = v_rows[ROW_KEYS*mac_v_high_r+b];
     end
   end
 
@@ -330,36 +334,32 @@ module ty_attn
       .i_rst_n   (i_rst_n),
       .i_flush   (clear),
       .i_d_log2  (d_log2_r),
-      .i_qk_valid(qk_go),
-      .i_qk_tag  (qk_tag),
-      .i_q       (q_masked),
-      .i_k       (k_rows),
+      .i_qk_valid(mac_qk_r),
+      .i_qk_tag  (mac_tag_r),
+      .i_q       (mac_q_r),
+      .i_k       (mac_k),
       .o_qk_valid(mac_qk_valid),
       .o_qk_tag  (mac_qk_tag),
       .o_logit   (mac_logit),
-      .i_av_valid(av_go),
-      .i_av_first(av_first_r),
-      .i_av_last (op_last),
-      .i_w       (av_w),
-      .i_v       (av_v),
+      .i_av_valid(mac_av_r),
+      .i_av_first(mac_first_r),
+      .i_av_last (mac_last_r),
+      .i_w       (mac_w_r),
+      .i_v       (mac_v),
       .o_av_valid(mac_av_valid),
       .o_acc     (mac_acc)
   );
 
-  // Logits into groups of four keys
-  logic      group_valid;
+  // Every Q.K op is one group for the softmax
   sm_group_t group;
 
-  ty_attn_pack u_pack (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(clear),
-      .i_valid(mac_qk_valid),
-      .i_tag  (mac_qk_tag),
-      .i_logit(mac_logit),
-      .o_valid(group_valid),
-      .o_group(group)
-  );
+  always_comb begin
+    group.qidx  = mac_qk_tag.qidx;
+    group.last  = mac_qk_tag.last;
+    group.count = mac_qk_tag.count;
+    group.off   = mac_qk_tag.off;
+    group.logit = mac_logit;
+  end
 
   ty_attn_softmax #(
       .BIAS_EN(BIAS_EN)
@@ -371,15 +371,15 @@ module ty_attn
       .i_scale      (i_cfg.head_scale),
       .i_bias_on    (bias_on_r),
       .i_bias       (bias_table),
-      .i_group_valid(group_valid),
+      .i_group_valid(mac_qk_valid),
       .i_group      (group),
       .o_group_pop  (group_pop),
       .o_wrow_valid (wrow_valid),
       .o_wrow       (wrow),
-      .i_wrow_pop   (wrow_pop),
+      .i_wrow_pop   (av_go),
       .o_wsum_valid (wsum_valid),
       .o_wsum       (wsum_head),
-      .i_wsum_pop   (wsum_pop),
+      .i_wsum_pop   (av_go && av_last),
       .o_done       (sm_done),
       .o_done_qidx  (sm_done_qidx)
   );
@@ -430,13 +430,13 @@ module ty_attn
   logic [AV_LAT-1:0]             end_pipe_r;
 
   always_ff @(posedge i_clk) begin
-    wsum_pipe_r[0] <= wsum_head.wsum;
+    wsum_pipe_r[0] <= mac_wsum_r;
     for (int i = 1; i < AV_LAT; i++) wsum_pipe_r[i] <= wsum_pipe_r[i-1];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) end_pipe_r <= '0;
-    else end_pipe_r <= {end_pipe_r[AV_LAT-2:0], av_go && op_last};
+    else end_pipe_r <= {end_pipe_r[AV_LAT-2:0], mac_av_r && mac_last_r};
   end
 
   // Finished queries, two at most, with room reserved by the last A.V op
@@ -449,33 +449,28 @@ module ty_attn
     for (int c = 0; c < MAX_C; c++) result_in.acc[c] = (c < (1 << c_log2_r)) ? mac_acc[c] : '0;
   end
 
-  ty_fifo #(
-      .DATA_W($bits(av_result_t)),
-      .DEPTH (RESULT_QUERIES)
-  ) u_result_fifo (
+  ty_skid #(
+      .DATA_W($bits(av_result_t))
+  ) u_result_slots (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(clear),
       .i_valid(mac_av_valid),
       // verilator lint_off PINCONNECTEMPTY
-      // Room is reserved ahead by counts of rows or queries
+      // Room is reserved by the last A.V op of each query
       .o_ready(),
       // verilator lint_on PINCONNECTEMPTY
       .i_data (result_in),
       .o_valid(result_valid),
       .i_ready(res_pop),
-      .o_data (result),
-      // verilator lint_off PINCONNECTEMPTY
-      // Occupancy is not needed
-      .o_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_data (result)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       res_used_r <= '0;
     end else begin
-      res_used_r <= res_used_r + RES_CNT_W'(av_go && op_last) - RES_CNT_W'(res_pop);
+      res_used_r <= res_used_r + RES_CNT_W'(av_go && av_last) - RES_CNT_W'(res_pop);
     end
   end
 
@@ -522,34 +517,33 @@ module ty_attn
   // Lane activity
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_evt_mac_busy <= 1'b0;
-    else o_evt_mac_busy <= (qk_go && k_count != '0) || (av_go && has_key);
+    else o_evt_mac_busy <= (qk_go && qk_keys != '0) || (av_go && wrow.key_valid != '0);
   end
 
 `ifndef SYNTHESIS
   a_qrow_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    qk_go |-> qrow.qidx == k_beat.qidx);
-  a_k_rows_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    k_valid |-> ((k_beat.valid + 1'b1) & k_beat.valid) == '0);
-  a_v_rows_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    v_valid |-> ((v_beat.valid + 1'b1) & v_beat.valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) qk_go |-> qrow.qidx == k_qidx);
   a_value_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    av_go |-> v_beat.qidx == wsum_head.qidx);
-  a_weight_row_matches :
+    av_go |-> v_qidx == wsum_head.qidx);
+  a_weight_keys :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    av_go |-> (slot_used & ~wrow.key_valid) == '0);
-  a_query_ends_together :
+    av_go |-> wrow.key_valid[0] == (STAGE_CNT_W'({av_pair_r, 1'b0}) < v_count)
+        && wrow.key_valid[1] == (STAGE_CNT_W'({av_pair_r, 1'b1}) < v_count));
+  a_weight_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    av_go && wrow_pop |-> wrow.last == op_last);
+    av_go |-> av_last == (STAGE_CNT_W'({av_pair_r, 1'b0}) + STAGE_CNT_W'(ROW_KEYS) >= v_count));
+  a_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) !(qk_go && av_go));
   a_group_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     grp_used_r <= GRP_CNT_W'(GROUP_DEPTH));
   a_result_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     mac_av_valid == end_pipe_r[AV_LAT-1]);
+  a_result_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    res_used_r <= RES_CNT_W'(RESULT_QUERIES));
   a_vreq_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     o_vreq_valid && !i_vreq_ready |=> o_vreq_valid && $stable(

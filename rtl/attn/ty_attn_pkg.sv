@@ -22,6 +22,13 @@ package ty_attn_pkg;
   localparam int unsigned SM_QUERIES = 8;
   localparam int unsigned RESULT_QUERIES = 2;
 
+  // K and V staging: two query buffers, key j in bank j mod 4
+  localparam int unsigned STAGE_BUFS = 2;
+  localparam int unsigned STAGE_ROWS = MAX_K / GATHER_POINTS;
+  localparam int unsigned STAGE_ROW_W = $clog2(STAGE_ROWS);
+  localparam int unsigned STAGE_CNT_W = $clog2(MAX_K + 1);
+  localparam int unsigned PAIR_W = $clog2(MAX_ROWS);
+
   // FP32 fields
   localparam int unsigned FP_EXP_W = 8;
   localparam fp32_t FP_ZERO = 32'h0000_0000;

@@ -79,6 +79,7 @@ module tb_attn;
   int                 queries;
   bit                 bias_on;
   bit                 gaps;
+  bit                 partial = 1'b0;
   real                scale             [   8];
   real                bias              [  27] [ 8];
   logic        [31:0] bias_bits         [  27] [ 8];
@@ -307,7 +308,7 @@ module tb_attn;
     if (n == 0) sizes.push_back(0);
     while (left > 0) begin
       int take;
-      take = (gaps && $urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 4;
+      take = ((gaps || partial) && $urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 4;
       if (take > left) take = left;
       sizes.push_back(take);
       left -= take;
@@ -438,7 +439,9 @@ module tb_attn;
 
   task automatic run_job(string name, int kcode, int clog2, int hlog2, bit with_bias, int mode,
                          int count);
-    longint begin_cycle;
+    longint      begin_cycle;
+    int unsigned begin_busy;
+    int unsigned mac_ops;
     queries      = count;
     results_seen = 0;
     k_sel        = 8 << kcode;
@@ -446,10 +449,11 @@ module tb_attn;
     h_heads      = 1 << hlog2;
     vreq_list.delete();
     make_scene(mode);
-    $display("tb_attn: %s: k=%0d C=%0d H=%0d bias %0d gaps %0d, %0d queries", name, 8 << kcode,
-             1 << clog2, 1 << hlog2, with_bias, gaps, count);
+    $display("tb_attn: %s: k=%0d C=%0d H=%0d bias %0d gaps %0d partial %0d, %0d queries", name,
+             8 << kcode, 1 << clog2, 1 << hlog2, with_bias, gaps, partial, count);
     start_job(kcode, clog2, hlog2, with_bias);
     begin_cycle = cycle;
+    begin_busy  = busy_count;
     err_seen    = 1'b0;
     fork
       begin
@@ -475,6 +479,15 @@ module tb_attn;
     if (err_seen) begin
       errors++;
       $display("FAIL unexpected bias error");
+    end
+
+    // Q.K takes four keys and A.V two keys a cycle, whatever the beat packing
+    mac_ops = 0;
+    for (int q = 0; q < queries; q++) mac_ops += (n_sel[q] + 3) / 4 + (n_sel[q] + 1) / 2;
+    repeat (2) @(negedge clk);
+    if (busy_count - begin_busy != mac_ops) begin
+      errors++;
+      $display("FAIL %0d busy MAC cycles, expected %0d", busy_count - begin_busy, mac_ops);
     end
     $display("tb_attn: %s done, %0d failures", name, errors - job_errors_at);
     job_errors_at = errors;
@@ -559,16 +572,21 @@ module tb_attn;
     $display("tb_attn: flushed in mid-job");
     run_job("after flush", 1, 6, 2, 1'b0, MODE_RANDOM, 16);
 
-    // Rates with inputs always available
+    // Rates with inputs always available, in full beats and in beats of one to four rows
     gaps = 1'b0;
     for (int h = 0; h < 8; h++) scale[h] = 1.0 / 256.0;
-    run_job("rate", 1, 6, 3, 1'b0, MODE_FULL, MAXQ);
-    measure(per_query, busy_share);
-    $display("tb_attn: k=16 C=64: %0.2f cycles a query (target 16)", per_query);
-    if (per_query > 16.0) begin
-      errors++;
-      $display("FAIL query rate at k=16 misses one query per 16 cycles");
+    for (int packing = 0; packing < 2; packing++) begin
+      partial = packing[0];
+      run_job("rate", 1, 6, 3, 1'b0, MODE_FULL, MAXQ);
+      measure(per_query, busy_share);
+      $display("tb_attn: k=16 C=64 partial %0d: %0.2f cycles a query (target 16)", partial,
+               per_query);
+      if (per_query > 16.0) begin
+        errors++;
+        $display("FAIL query rate at k=16 misses one query per 16 cycles");
+      end
     end
+    partial = 1'b0;
     run_job("rate", 2, 6, 3, BIAS_EN, MODE_FULL, MAXQ);
     measure(per_query, busy_share);
     $display("tb_attn: k=32 C=64: %0.2f cycles a query, MAC lanes busy %0.1f %% (target 75)",
