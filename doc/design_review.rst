@@ -51,9 +51,8 @@ First review
      - Missed target
      - K gathered when top-k is ready, V in a second pass when the weights
        are ready, each double-buffered. The softmax holds three queries.
-     - target_mac measures 86 % MAC use at k = 32 (target 75 %).
-       target_rate measures 19.7 cycles a query at k = 16 against 16, a
-       listed miss.
+     - target_mac measures 81 % MAC use at k = 32 (target 75 %).
+       target_rate measures 15.5 cycles a query at k = 16 (target 16).
    * - DR-05
      - Every page fetch moves 34 beats whatever its occupancy, so the read
        channel needs 23 beats a query on sparse scenes.
