@@ -4,6 +4,8 @@ rtl/common/ty_skid.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
 rtl/common/ty_fifo_ram.sv
+rtl/common/ty_ram_2p.sv
+rtl/common/ty_fifo_2p.sv
 rtl/common/ty_stream_rd.sv
 rtl/cmd/ty_regs.sv
 rtl/cmd/ty_cmd_check.sv

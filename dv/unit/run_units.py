@@ -18,6 +18,7 @@ UNITS = [
     ("axi", "dv/unit/axi/tb_ty_axi.f", "tb_ty_axi", 1, [], None),
     ("axi_s2", "dv/unit/axi/tb_ty_axi.f", "tb_ty_axi", 2, [], None),
     ("fifo_ram", "dv/unit/fifo/tb_ty_fifo_ram.f", "tb_ty_fifo_ram", 1, [], None),
+    ("fifo_2p", "dv/unit/fifo/tb_ty_fifo_2p.f", "tb_ty_fifo_2p", 1, [], None),
     ("cmd", "dv/unit/cmd/tb_ty_cmd.f", "tb_ty_cmd", 1, [], None),
     ("ram", "dv/unit/ram/tb_ty_ram_sp.f", "tb_ty_ram_sp", 1, [], None),
     ("build", "dv/unit/build/tb_ty_build.f", "tb_ty_build", 1, [], None),
