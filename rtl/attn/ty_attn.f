@@ -3,6 +3,8 @@ rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
+rtl/common/ty_ram_2p.sv
+rtl/common/ty_fifo_2p.sv
 rtl/attn/ty_fp_tables_pkg.sv
 rtl/attn/ty_attn_pkg.sv
 rtl/attn/ty_fp_mul.sv

@@ -56,10 +56,16 @@ module ty_attn
   assign clear = i_flush || i_start;
 
   // Job shape
-  logic [2:0] c_log2_r;
-  logic [1:0] h_log2_r;
-  logic [2:0] d_log2_r;
-  logic       bias_on_r;
+  logic  [      2:0] c_log2_r;
+  logic  [      1:0] h_log2_r;
+  logic  [      2:0] d_log2_r;
+  logic              bias_on_r;
+  fp32_t [MAX_H-1:0] scale_r;
+
+  // Scales feed the softmax multipliers, so they come from flops
+  always_ff @(posedge i_clk) begin
+    if (i_start) scale_r <= i_cfg.head_scale;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,7 +374,7 @@ module ty_attn
       .i_rst_n      (i_rst_n),
       .i_flush      (clear),
       .i_h_log2     (h_log2_r),
-      .i_scale      (i_cfg.head_scale),
+      .i_scale      (scale_r),
       .i_bias_on    (bias_on_r),
       .i_bias       (bias_table),
       .i_group_valid(mac_qk_valid),

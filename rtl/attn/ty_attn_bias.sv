@@ -45,10 +45,20 @@ module ty_attn_bias
   logic                                  bad;
 
   fp32_t       [ OFFSETS-1:0][MAX_H-1:0] table_r;
+  logic        [         1:0]            h_log2_r;
+  addr_t                                 addr_r;
+
+  // Job fields in flops
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      h_log2_r <= i_cfg.h_log2;
+      addr_r   <= i_cfg.bias_addr;
+    end
+  end
 
   // Heads below H are checked
   always_comb begin
-    for (int h = 0; h < MAX_H; h++) used[h] = (h < (1 << i_cfg.h_log2));
+    for (int h = 0; h < MAX_H; h++) used[h] = (h < (1 << h_log2_r));
     bad = 1'b0;
     for (int h = 0; h < MAX_H; h++) begin
       if (used[h] && i_beat.data[32*h+23+:8] >= BIAS_EXP_LIMIT) bad = 1'b1;
@@ -100,7 +110,7 @@ module ty_attn_bias
   end
 
   assign o_req_valid  = (state_r == BS_REQUEST);
-  assign o_req.addr   = i_cfg.bias_addr;
+  assign o_req.addr   = addr_r;
   assign o_req.len    = AXI_LEN_W'(OFFSETS - 1);
   assign o_req.sub_id = '0;
   assign o_ready      = (state_r == BS_READY) && !err_r;

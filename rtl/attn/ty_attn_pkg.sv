@@ -22,6 +22,9 @@ package ty_attn_pkg;
   localparam int unsigned SM_QUERIES = 8;
   localparam int unsigned RESULT_QUERIES = 2;
 
+  // Cycles from a write to a large row queue until the word can be read
+  localparam int unsigned ROW_QUEUE_LAT = 3;
+
   // K and V staging: two query buffers, key j in bank j mod 4
   localparam int unsigned STAGE_BUFS = 2;
   localparam int unsigned STAGE_ROWS = MAX_K / GATHER_POINTS;

@@ -144,7 +144,7 @@ module ty_attn_sm_exp
     end
   end
 
-  ty_fifo #(
+  ty_fifo_2p #(
       .DATA_W($bits(sm_frow_t)),
       .DEPTH (PROB_DEPTH)
   ) u_rows (

@@ -43,6 +43,7 @@ module ty_attn_sm_max
   localparam int unsigned CTL_DEPTH = E_AT + 1;
   localparam int unsigned ROW_CNT_W = $clog2(EXPO_DEPTH + 1);
   localparam int unsigned QRY_CNT_W = $clog2(SM_QUERIES + 1);
+  localparam int unsigned MAX_HOLD = ROW_QUEUE_LAT - 2;
 
   typedef struct packed {
     logic                first;
@@ -174,7 +175,7 @@ module ty_attn_sm_max
     end
   end
 
-  ty_fifo #(
+  ty_fifo_2p #(
       .DATA_W($bits(sm_frow_t)),
       .DEPTH (EXPO_DEPTH)
   ) u_rows (
@@ -260,6 +261,22 @@ module ty_attn_sm_max
     end
   end
 
+  // Hold each maximum until the last row of its query can be read, because
+  // pass 3 takes the rows of a query back to back. The maximum already
+  // trails the last row by one cycle.
+  logic     [MAX_HOLD-1:0] hold_valid_r;
+  sm_head_t                hold_r       [MAX_HOLD];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) hold_valid_r <= '0;
+    else hold_valid_r <= MAX_HOLD'({hold_valid_r, tail_valid && tail.last});
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_r[0] <= result;
+    for (int i = 1; i < MAX_HOLD; i++) hold_r[i] <= hold_r[i-1];
+  end
+
   ty_fifo #(
       .DATA_W($bits(sm_head_t)),
       .DEPTH (SM_QUERIES)
@@ -267,12 +284,12 @@ module ty_attn_sm_max
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(tail_valid && tail.last),
+      .i_valid(hold_valid_r[MAX_HOLD-1]),
       // verilator lint_off PINCONNECTEMPTY
       // Room is reserved ahead by counts of rows or queries
       .o_ready(),
       // verilator lint_on PINCONNECTEMPTY
-      .i_data (result),
+      .i_data (hold_r[MAX_HOLD-1]),
       .o_valid(o_max_valid),
       .i_ready(i_max_pop),
       .o_data (o_max),

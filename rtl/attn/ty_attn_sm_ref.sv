@@ -87,7 +87,7 @@ module ty_attn_sm_ref
   end
 
   // Rows wait for pass 2 unchanged
-  ty_fifo #(
+  ty_fifo_2p #(
       .DATA_W($bits(sm_lrow_t)),
       .DEPTH (LOGIT_DEPTH)
   ) u_rows (

@@ -169,7 +169,7 @@ module ty_attn_sm_weight
     end
   end
 
-  ty_fifo #(
+  ty_fifo_2p #(
       .DATA_W($bits(sm_wrow_t)),
       .DEPTH (WEIGHT_DEPTH)
   ) u_rows (

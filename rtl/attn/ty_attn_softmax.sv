@@ -35,7 +35,7 @@ module ty_attn_softmax
   logic      group_room;
   sm_group_t group;
 
-  ty_fifo #(
+  ty_fifo_2p #(
       .DATA_W($bits(sm_group_t)),
       .DEPTH (GROUP_DEPTH)
   ) u_groups (
