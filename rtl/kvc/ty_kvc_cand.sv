@@ -39,6 +39,11 @@ module ty_kvc_cand
     logic   empty;
   } beat_meta_t;
 
+  // Next walk, taken from the group a query ahead
+  logic                           next_valid_r;
+  walk_t                          next_r;
+  logic                           advance;
+
   // Walk state
   logic                           cur_valid_r;
   walk_t                          cur_r;
@@ -66,12 +71,12 @@ module ty_kvc_cand
   logic                           out_valid_r;
   logic                           out_free;
 
-  assign cur_rows   = GROUP_PAGES_W'(({1'b0, cur_r.n_pages} + 1'b1) >> 1);
-  assign cur_empty  = cur_r.n_pages == '0;
-  assign cur_last   = cur_empty || cur_row_r == cur_rows - 1'b1;
-  assign w1_ready   = !w1_valid_r || w1_fire;
-  assign issue      = cur_valid_r && w1_ready && (cur_empty || !list_busy);
-  assign o_walk_pop = i_walk_valid && (!cur_valid_r || (issue && cur_last));
+  assign cur_rows  = GROUP_PAGES_W'(({1'b0, cur_r.n_pages} + 1'b1) >> 1);
+  assign cur_empty = cur_r.n_pages == '0;
+  assign cur_last  = cur_empty || cur_row_r == cur_rows - 1'b1;
+  assign w1_ready  = !w1_valid_r || w1_fire;
+  assign issue     = cur_valid_r && w1_ready && (cur_empty || !list_busy);
+  assign advance   = next_valid_r && (!cur_valid_r || (issue && cur_last));
 
   always_comb begin
     issue_meta.query  = cur_r.query;
@@ -82,11 +87,29 @@ module ty_kvc_cand
     issue_meta.empty  = cur_empty;
   end
 
+  // Take the next walk only into an empty register. The group's counters then never wait on the
+  // coordinate check, and a query of one row costs one idle cycle.
+  assign o_walk_pop = i_walk_valid && !next_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      next_valid_r <= 1'b0;
+    end else if (o_walk_pop) begin
+      next_valid_r <= 1'b1;
+    end else if (advance) begin
+      next_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_walk_pop) next_r <= i_walk;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       cur_valid_r <= 1'b0;
       cur_row_r   <= '0;
-    end else if (o_walk_pop) begin
+    end else if (advance) begin
       cur_valid_r <= 1'b1;
       cur_row_r   <= '0;
     end else if (issue) begin
@@ -96,7 +119,7 @@ module ty_kvc_cand
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_walk_pop) cur_r <= i_walk;
+    if (advance) cur_r <= next_r;
   end
 
   // Walk copy of the page lists
@@ -184,6 +207,8 @@ module ty_kvc_cand
     o_cand_valid && !i_cand_ready |=> o_cand_valid && $stable(
       o_cand
   ));
+  a_walk_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(o_walk_pop && advance));
   a_coord_arrived :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_coord_en[0] |-> i_coord_ready[o_coord_row[0]]);

@@ -28,11 +28,21 @@ module ty_kvc_lru
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [KVC_SLOTS-1:0] slot_vec_t;
+  typedef logic [NODES-1:0] node_vec_t;
 
+  // Links, with both ends of the list also kept one-hot
   node_t                   next_r              [NODES];
   node_t                   prev_r              [NODES];
   node_t                   next_nxt            [NODES];
   node_t                   prev_nxt            [NODES];
+  slot_vec_t               linked_r;
+  slot_vec_t               linked_nxt;
+  slot_vec_t               head_hot_r;
+  slot_vec_t               head_hot_nxt;
+  node_vec_t               tail_hot_r;
+  node_vec_t               tail_hot_nxt;
+  logic                    empty_r;
+  logic                    empty_nxt;
 
   // Listed slots that no lookup has pinned since they were appended
   slot_vec_t               listed_r;
@@ -56,17 +66,41 @@ module ty_kvc_lru
   logic                    unlink_any;
   logic                    unlink_next_valid_r;
   slot_t                   unlink_next_r;
+  slot_vec_t               unlink_hot_r;
 
+  // Appends wait one cycle with their slots decoded
+  logic      [APPENDS-1:0] link_valid_r;
+  slot_t     [APPENDS-1:0] link_slot_r;
+  slot_vec_t [APPENDS-1:0] link_hot_r;
+  node_vec_t [APPENDS-1:0] link_at;
+  logic                    link_any;
+  node_t     [APPENDS-1:0] ap_prev;
+  node_t     [APPENDS-1:0] ap_next;
+  node_t                   first_link;
+  node_t                   last_link;
+  node_vec_t               last_hot;
+  slot_vec_t               first_hot;
+
+  // Removal
   node_t                   head;
   logic                    pop;
   logic                    pop_keep;
   logic                    rm_valid;
   node_t                   rm_node;
+  slot_vec_t               rm_hot;
   node_t                   rm_prev;
   node_t                   rm_next;
-  node_t                   tail;
-  node_t     [APPENDS-1:0] ap_prev;
-  node_t     [APPENDS-1:0] ap_next;
+  logic                    rm_was_head;
+  logic                    rm_was_tail;
+  node_vec_t               rm_before;
+  node_vec_t               rm_after;
+
+  // List after the removal, before the appends
+  node_t                   next_kept           [NODES];
+  node_vec_t               prev_late;
+  node_vec_t               tail_kept_hot;
+  slot_vec_t               head_kept_hot;
+  logic                    empty_kept;
 
   // Stage the next unlink in a register, one a cycle from the two queues
   assign unlink_any = |unlink_valid;
@@ -75,46 +109,101 @@ module ty_kvc_lru
 
   // Take one slot off the list a cycle: the staged unlink, else the head into a free front entry
   assign head = next_r[SENTINEL];
-  assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && head != SENTINEL;
+  assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && !empty_r;
   assign rm_valid = unlink_next_valid_r || pop;
   assign rm_node = unlink_next_valid_r ? {1'b0, unlink_next_r} : head;
-  assign rm_prev = prev_r[rm_node];
-  assign rm_next = next_r[rm_node];
+  assign rm_hot = ({KVC_SLOTS{unlink_next_valid_r}} & unlink_hot_r) | ({KVC_SLOTS{pop}} & head_hot_r);
+  assign rm_was_head = |(rm_hot & head_hot_r);
+  assign rm_was_tail = |(rm_hot & tail_hot_r[KVC_SLOTS-1:0]);
 
-  // Append behind the tail that remains after the removal, in port order
-  assign tail = (rm_valid && rm_next == SENTINEL) ? rm_prev : prev_r[SENTINEL];
-
+  // Read the neighbours of the removed slot through its one-hot select
   always_comb begin
-    node_t ahead;
-    node_t after;
-    ahead = tail;
-    for (int k = 0; k < APPENDS; k++) begin
-      ap_prev[k] = ahead;
-      if (i_append_valid[k]) ahead = {1'b0, i_append_slot[k]};
-    end
-    after = SENTINEL;
-    for (int k = APPENDS - 1; k >= 0; k--) begin
-      ap_next[k] = after;
-      if (i_append_valid[k]) after = {1'b0, i_append_slot[k]};
+    rm_prev = '0;
+    rm_next = '0;
+    for (int s = 0; s < KVC_SLOTS; s++) begin
+      rm_prev = rm_prev | ({NODE_W{rm_hot[s]}} & prev_r[s]);
+      rm_next = rm_next | ({NODE_W{rm_hot[s]}} & next_r[s]);
     end
   end
 
-  // Write the links: the removal first, appends over it
+  // Find the neighbours by their own links, which needs no decoder behind the read
   always_comb begin
-    next_nxt = next_r;
-    prev_nxt = prev_r;
-    if (rm_valid) begin
-      next_nxt[rm_prev] = rm_next;
-      prev_nxt[rm_next] = rm_prev;
+    node_vec_t member;
+    member = {1'b1, linked_r};
+    for (int n = 0; n < NODES; n++) begin
+      rm_before[n] = rm_valid && member[n] && next_r[n] == rm_node;
+      rm_after[n]  = rm_valid && member[n] && prev_r[n] == rm_node;
     end
+  end
+
+  // Close the gap in the forward links
+  always_comb begin
+    for (int n = 0; n < NODES; n++) next_kept[n] = rm_before[n] ? rm_next : next_r[n];
+    tail_kept_hot = rm_was_tail ? rm_before : tail_hot_r;
+    head_kept_hot = rm_was_head ? rm_after[KVC_SLOTS-1:0] : head_hot_r;
+    empty_kept = empty_r || (rm_was_head && rm_was_tail);
+  end
+
+  // Chain the staged appends behind the registered tail, in port order
+  always_comb begin
+    node_t ahead;
+    node_t after;
+    ahead = prev_r[SENTINEL];
+    last_hot = tail_kept_hot;
     for (int k = 0; k < APPENDS; k++) begin
-      if (i_append_valid[k]) begin
-        next_nxt[ap_prev[k]]               = {1'b0, i_append_slot[k]};
-        prev_nxt[{1'b0, i_append_slot[k]}] = ap_prev[k];
-        next_nxt[{1'b0, i_append_slot[k]}] = ap_next[k];
-        prev_nxt[ap_next[k]]               = {1'b0, i_append_slot[k]};
+      link_at[k] = {1'b0, {KVC_SLOTS{link_valid_r[k]}} & link_hot_r[k]};
+      ap_prev[k] = ahead;
+      if (link_valid_r[k]) begin
+        ahead    = {1'b0, link_slot_r[k]};
+        last_hot = link_at[k];
       end
     end
+    last_link = ahead;
+    after = SENTINEL;
+    first_hot = '0;
+    for (int k = APPENDS - 1; k >= 0; k--) begin
+      ap_next[k] = after;
+      if (link_valid_r[k]) begin
+        after     = {1'b0, link_slot_r[k]};
+        first_hot = link_at[k][KVC_SLOTS-1:0];
+      end
+    end
+    first_link = after;
+  end
+
+  assign link_any = |link_valid_r;
+
+  // Write the links: every node takes its kept links, the old tail or an appended slot
+  always_comb begin
+    for (int n = 0; n < NODES; n++) begin
+      next_nxt[n] = next_kept[n];
+      prev_nxt[n] = prev_r[n];
+      if (link_any && tail_kept_hot[n]) next_nxt[n] = first_link;
+      for (int k = 0; k < APPENDS; k++) begin
+        if (link_at[k][n]) begin
+          next_nxt[n] = ap_next[k];
+          prev_nxt[n] = ap_prev[k];
+        end
+      end
+    end
+    if (link_any) prev_nxt[SENTINEL] = last_link;
+
+    // Apply the removed slot's predecessor last, so the late read drives one mux a node. The
+    // first staged slot takes it when the removal was the tail.
+    for (int n = 0; n < NODES; n++) begin
+      prev_late[n] = rm_after[n] && !(n == NODES - 1 && link_any);
+    end
+    prev_late[KVC_SLOTS-1:0] = prev_late[KVC_SLOTS-1:0] | ({KVC_SLOTS{rm_was_tail}} & first_hot);
+    for (int n = 0; n < NODES; n++) if (prev_late[n]) prev_nxt[n] = rm_prev;
+  end
+
+  // Track both ends and membership
+  always_comb begin
+    tail_hot_nxt = last_hot;
+    head_hot_nxt = (empty_kept && link_any) ? first_hot : head_kept_hot;
+    empty_nxt = empty_kept && !link_any;
+    linked_nxt = linked_r & ~rm_hot;
+    for (int k = 0; k < APPENDS; k++) linked_nxt = linked_nxt | link_at[k][KVC_SLOTS-1:0];
   end
 
   // Queue an unlink for a hit on a listed slot; a slot appended this cycle counts as listed.
@@ -122,9 +211,8 @@ module ty_kvc_lru
   // append valids come late.
   always_comb begin
     slot_vec_t listed_kept;
-    listed_kept = listed_r;
-    if (pop) listed_kept[head[SLOT_W-1:0]] = 1'b0;
-    listed_nxt = listed_kept;
+    listed_kept = listed_r & ~({KVC_SLOTS{pop}} & head_hot_r);
+    listed_nxt  = listed_kept;
     for (int k = 0; k < APPENDS; k++) begin
       if (i_append_valid[k]) listed_nxt[i_append_slot[k]] = 1'b1;
     end
@@ -192,6 +280,11 @@ module ty_kvc_lru
         next_r[n] <= node_t'((n + 1) % NODES);
         prev_r[n] <= node_t'((n + NODES - 1) % NODES);
       end
+      linked_r            <= '1;
+      head_hot_r          <= slot_vec_t'(1);
+      tail_hot_r          <= node_vec_t'(1) << (KVC_SLOTS - 1);
+      empty_r             <= 1'b0;
+      link_valid_r        <= '0;
       listed_r            <= '1;
       front_valid_r       <= '0;
       unlink_pick_r       <= 1'b0;
@@ -199,6 +292,11 @@ module ty_kvc_lru
     end else begin
       next_r              <= next_nxt;
       prev_r              <= prev_nxt;
+      linked_r            <= linked_nxt;
+      head_hot_r          <= head_hot_nxt;
+      tail_hot_r          <= tail_hot_nxt;
+      empty_r             <= empty_nxt;
+      link_valid_r        <= i_append_valid;
       listed_r            <= listed_nxt;
       front_valid_r       <= front_valid_nxt;
       unlink_next_valid_r <= unlink_any;
@@ -209,6 +307,9 @@ module ty_kvc_lru
   always_ff @(posedge i_clk) begin
     front_slot_r  <= front_slot_nxt;
     unlink_next_r <= unlink_slot[unlink_pick];
+    unlink_hot_r  <= slot_vec_t'(1) << unlink_slot[unlink_pick];
+    link_slot_r   <= i_append_slot;
+    for (int k = 0; k < APPENDS; k++) link_hot_r[k] <= slot_vec_t'(1) << i_append_slot[k];
   end
 
   assign o_front_valid = front_valid_r;
@@ -221,23 +322,20 @@ module ty_kvc_lru
   end
 
 `ifndef SYNTHESIS
-  // Shadow membership of the list for the checks below
-  slot_vec_t in_list_r;
+  // Slots on their way into the list
+  slot_vec_t staged;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      in_list_r <= '1;
-    end else begin
-      if (rm_valid) in_list_r[rm_node[SLOT_W-1:0]] <= 1'b0;
-      for (int k = 0; k < APPENDS; k++) if (i_append_valid[k]) in_list_r[i_append_slot[k]] <= 1'b1;
-    end
+  always_comb begin
+    staged = '0;
+    for (int k = 0; k < APPENDS; k++) staged = staged | link_at[k][KVC_SLOTS-1:0];
   end
 
   a_listed_in_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (listed_r & ~in_list_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (listed_r & ~(linked_r | staged)) == '0);
   a_unlink_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    unlink_next_valid_r |-> in_list_r[unlink_next_r] && !listed_r[unlink_next_r]);
+    unlink_next_valid_r |-> linked_r[unlink_next_r] && !listed_r[unlink_next_r]
+      && unlink_hot_r == slot_vec_t'(1) << unlink_next_r);
   for (genvar i = 0; i < 2; i++) begin : g_take_check
     a_unlink_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -249,9 +347,12 @@ module ty_kvc_lru
   for (genvar k = 0; k < APPENDS; k++) begin : g_append_check
     a_append_outside :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_append_valid[k] |-> !in_list_r[i_append_slot[k]]
+      i_append_valid[k] |-> !linked_r[i_append_slot[k]] && !staged[i_append_slot[k]]
         && !(front_valid_r[0] && front_slot_r[0] == i_append_slot[k])
         && !(front_valid_r[1] && front_slot_r[1] == i_append_slot[k]));
+    a_link_decoded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_valid_r[k] |-> link_hot_r[k] == slot_vec_t'(1) << link_slot_r[k]);
   end
   for (genvar k = 1; k < APPENDS; k++) begin : g_append_distinct
     for (genvar m = 0; m < k; m++) begin : g_pair
@@ -271,18 +372,24 @@ module ty_kvc_lru
   for (genvar f = 0; f < FRONT; f++) begin : g_front_check
     a_front_unlisted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      front_valid_r[f] |-> !in_list_r[front_slot_r[f]]);
+      front_valid_r[f] |-> !linked_r[front_slot_r[f]] && !staged[front_slot_r[f]]);
   end
   a_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_list_r == '0 |-> head == SENTINEL && prev_r[SENTINEL] == SENTINEL);
-  a_head_listed :
+    empty_r == (linked_r == '0) && (empty_r == (head == SENTINEL))
+      && (empty_r == (prev_r[SENTINEL] == SENTINEL)));
+  a_head_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head != SENTINEL |-> in_list_r[head[SLOT_W-1:0]]);
+    head_hot_r == (empty_r ? '0 : slot_vec_t'(1) << head[SLOT_W-1:0]));
+  a_tail_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tail_hot_r == node_vec_t'(1) << prev_r[SENTINEL]);
+  a_head_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !empty_r |-> linked_r[head[SLOT_W-1:0]]);
   for (genvar n = 0; n < KVC_SLOTS; n++) begin : g_link_check
     a_links :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_list_r[n] |-> next_r[prev_r[n]] == node_t'(n) && prev_r[next_r[n]] == node_t'(n));
+      linked_r[n] |-> next_r[prev_r[n]] == node_t'(n) && prev_r[next_r[n]] == node_t'(n));
   end
 `endif
 
