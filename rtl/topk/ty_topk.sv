@@ -330,13 +330,10 @@ module ty_topk
       if (running && hold_match) begin
         list_op = LOP_MERGE_PAIR;
       end else if (head_done && fold_part_r) begin
-        // The third list parks to meet the fold when it returns, or joins it if it is back
-        if (!fold1_valid_r) begin
-          fold1_load = 1'b1;
-        end else begin
-          fold2_load = 1'b1;
-        end
-        vacate = 1'b1;
+        // The third list parks to meet the fold when it returns. The network is one slot round
+        // deep, so the fold is never back first (a_third_list_first).
+        fold1_load = 1'b1;
+        vacate     = 1'b1;
       end else if (head_done) begin
         // Park two lists for a fold in a pair slot
         if (tokens_r[head_tag_r] == TOKEN_CNT_W'(1)) begin
@@ -668,6 +665,10 @@ module ty_topk
     hold_pop |-> pending_r[hold_tag_r] != '0);
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) inflight_r <= QUERY_CNT_W'(QUERY_SLOTS));
+  a_third_list_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    list_phase && out_tok_valid && (out_tok_meta.kind == TOK_LIST) && !(hold_valid_r && (hold_tag_r == out_tok_meta.tag))
+    && (out_tok_meta.tag == head_tag_r) && head_closed && fold_part_r |-> !fold1_valid_r);
 `endif
 
 endmodule
