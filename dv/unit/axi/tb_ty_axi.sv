@@ -134,6 +134,10 @@ module tb_ty_axi;
   int unsigned       lat_max = MAX_LAT;
   bit                traffic_on = 1'b1;
   bit                single_beats = 1'b0;
+  bit                full_bursts = 1'b0;
+  bit                rd_on = 1'b1;
+  bit                w_stall = 1'b0;
+  bit                resync = 1'b0;
 
   logic              rvalid_d;
   logic        [1:0] rresp_d;
@@ -173,6 +177,10 @@ module tb_ty_axi;
     int unsigned room;
     addr  = {$urandom, $urandom} & 40'hFF_FFFF_FFE0;
     beats = single_beats ? 1 : 1 + ($urandom % max_beats);
+    if (full_bursts) begin
+      addr[7:0] = '0;
+      beats = max_beats;
+    end
     room  = (4096 - int'(addr[11:0])) / 32;
     if (beats > room) beats = room;
     len = beats - 1;
@@ -312,7 +320,7 @@ module tb_ty_axi;
 
       arready <= chance(ready_pct);
       awready <= chance(ready_pct);
-      wready  <= chance(ready_pct);
+      wready  <= chance(ready_pct) && !w_stall;
     end
   end
 
@@ -380,7 +388,7 @@ module tb_ty_axi;
       for (int c = 0; c < RD_CLIENTS; c++) begin
         if (flush) begin
           rd_req_valid[c] <= 1'b0;
-        end else if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && chance(
+        end else if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && rd_on && chance(
             req_pct
           ) && rd_client_bursts(
             c
@@ -419,6 +427,7 @@ module tb_ty_axi;
   int unsigned wr_outstanding   [WR_CLIENTS];
   bit          wr_resp_err      [WR_CLIENTS] [$];
   int unsigned wr_responses = 0;
+  int unsigned accepted_bursts = 0;
 
   task automatic wr_write_check(mem_burst_t burst, beat_t data, strb_t strb, bit last);
     int unsigned c;
@@ -482,6 +491,7 @@ module tb_ty_axi;
 
         // Requests and beats
         if (wr_req_valid[c] && wr_req_ready[c]) begin
+          accepted_bursts++;
           wr_acc[c].push_back(wr_gen[c][$]);
           wr_outstanding[c]++;
           wr_req_valid[c] <= 1'b0;
@@ -545,7 +555,7 @@ module tb_ty_axi;
       sum = 0;
       for (int c = 0; c < WR_CLIENTS; c++) begin
         sum += wr_outstanding[c];
-        if (!flush && !flush_d && wr_pending[c] !== (wr_outstanding[c] != 0))
+        if (!flush && !flush_d && !resync && wr_pending[c] !== (wr_outstanding[c] != 0))
           fail($sformatf(
                "pending client %0d is %0b, expected %0d outstanding",
                c,
@@ -553,7 +563,7 @@ module tb_ty_axi;
                wr_outstanding[c]
                ));
       end
-      if (!flush && !flush_d && wr_idle !== (sum == 0)) fail("write idle");
+      if (!flush && !flush_d && !resync && wr_idle !== (sum == 0)) fail("write idle");
       if (rd_idle !== (rd_outstanding == 0))
         fail($sformatf("read idle %0b with %0d outstanding", rd_idle, rd_outstanding));
       if (wr_err !== |wr_done_err) fail("write error pulse");
@@ -668,6 +678,74 @@ module tb_ty_axi;
     single_beats = 1'b0;
   endtask
 
+  // Release a two-cycle flush while committed W beats still stream, so the buffer
+  // accounting must take the beat that leaves in the last flush cycle
+  task automatic short_flush();
+    int unsigned waited = 0;
+    int unsigned pending_beats;
+    bit          streamed;
+    drain();
+    rd_on     = 1'b0;
+    ready_pct = 100;
+    req_pct   = 60;
+    beat_pct  = 100;
+    w_stall   = 1'b1;
+    do begin
+      @(posedge i_clk);
+      pending_beats = 0;
+      foreach (wr_bursts[i]) pending_beats += wr_bursts[i].len + 1 - wr_bursts[i].beat;
+      if (++waited > WATCHDOG) begin
+        fail("no committed bursts built up with W stalled");
+        break;
+      end
+    end while (pending_beats < 12);
+    traffic_on = 1'b0;
+    w_stall    = 1'b0;
+    @(posedge i_clk);
+    flush <= 1'b1;
+    @(posedge i_clk);
+    @(posedge i_clk);
+    streamed = wvalid && wready;
+    flush  <= 1'b0;
+    resync = 1'b1;
+    if (!streamed) fail("no W beat in the last flush cycle");
+
+    // Bursts accepted but not committed were dropped; committed ones already have their AW
+    @(negedge i_clk);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      int unsigned kept = 0;
+      foreach (wr_bursts[i]) if (wr_bursts[i].id == AXI_ID_W'(c) && wr_bursts[i].beat == 0) kept++;
+      while (wr_acc[c].size() > kept) begin
+        void'(wr_acc[c].pop_back());
+        wr_outstanding[c]--;
+      end
+    end
+    @(posedge i_clk);
+    @(negedge i_clk);
+    resync = 1'b0;
+    drain();
+    traffic_on = 1'b0;
+
+    // With W stalled the buffer must take three full bursts, its whole depth
+    full_bursts = 1'b1;
+    w_stall = 1'b1;
+    traffic_on = 1'b1;
+    accepted_bursts = 0;
+    run(200);
+    traffic_on = 1'b0;
+    run(20);
+    $display("short flush: %0d full bursts accepted with W stalled", accepted_bursts);
+    if (accepted_bursts != 3)
+      fail($sformatf("%0d full bursts fit the write buffer, expected 3", accepted_bursts));
+    w_stall = 1'b0;
+    full_bursts = 1'b0;
+    drain();
+    rd_on     = 1'b1;
+    ready_pct = 70;
+    req_pct   = 30;
+    beat_pct  = 80;
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -691,6 +769,9 @@ module tb_ty_axi;
       do_flush();
     end
     drain();
+
+    $display("tb_ty_axi: flush released while W streams");
+    short_flush();
 
     $display("tb_ty_axi: light load, long latency");
     req_pct = 3;

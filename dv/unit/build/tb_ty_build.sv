@@ -106,6 +106,7 @@ module tb_ty_build;
   int unsigned hash_ready_pct = 80;
   int unsigned hash_rsp_pct = 85;
   int unsigned table_limit = 1 << 30;
+  int unsigned full_linger = 0;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -341,6 +342,7 @@ module tb_ty_build;
   bit          walk_busy = 1'b0;
   int unsigned pool_pages = 0;
   int unsigned walk_total = 0;
+  int unsigned full_drop_due = 0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -352,11 +354,17 @@ module tb_ty_build;
       walk_busy = 1'b0;
     end else begin
       walk_done <= 1'b0;
+      if (full_drop_due != 0 && cycle >= full_drop_due) begin
+        hash_full <= 1'b0;
+        full_drop_due = 0;
+      end
       if (hash_clear) begin
         vox_count.delete();
         vox_base.delete();
         vox_order.delete();
-        hash_full <= 1'b0;
+        // A hash may drop a full flag left from the last build some cycles after the clear
+        if (full_linger == 0) hash_full <= 1'b0;
+        else full_drop_due = cycle + full_linger;
         table_ready = 1'b1;
         walked = 1'b0;
       end
@@ -752,6 +760,12 @@ module tb_ty_build;
     table_limit = 5;
     expect_error("table full", make_frame(200, 1, 100), ERR_TABLE_FULL);
     table_limit = 1 << 30;
+
+    // The full flag of the failed build is still up when the next build starts
+    if (!hash_full) fail("stand-in dropped its full flag before the next build");
+    full_linger = 4;
+    expect_done("build after table full", make_frame(150, 2, 60));
+    full_linger = 0;
 
     // Pool full: more pages than the pool
     f = make_frame(300, 2, 100);

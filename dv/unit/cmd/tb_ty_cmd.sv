@@ -229,7 +229,12 @@ module tb_ty_cmd;
   addr_t bad_write = '1;
   addr_t rd_addr_q[$];
   int    rd_left_q[$];
+  int    rd_due_q[$];
   addr_t wr_addr_q[$];
+  int    rd_delay = 0;
+  int    cycle = 0;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
 
   function automatic beat_t mem_beat(addr_t addr);
     return mem.exists(addr) ? mem[addr] : '0;
@@ -241,8 +246,9 @@ module tb_ty_cmd;
     if (arvalid && arready) begin
       rd_addr_q.push_back(araddr);
       rd_left_q.push_back(int'(arlen));
+      rd_due_q.push_back(cycle + rd_delay);
     end
-    if (rd_addr_q.size() != 0) begin
+    if (rd_addr_q.size() != 0 && rd_due_q[0] <= cycle) begin
       rvalid <= 1'b1;
       rid    <= '0;
       rdata  <= mem_beat(rd_addr_q[0]);
@@ -251,6 +257,7 @@ module tb_ty_cmd;
       if (rd_left_q[0] == 0) begin
         void'(rd_addr_q.pop_front());
         void'(rd_left_q.pop_front());
+        void'(rd_due_q.pop_front());
       end else begin
         rd_addr_q[0] += 32;
         rd_left_q[0]--;
@@ -262,6 +269,7 @@ module tb_ty_cmd;
         fail("W before AW");
       end else begin
         if (wstrb_m != '1) fail("status strobes");
+        check_flush_for_status(wr_addr_q[0], wdata_m[7:0]);
         mem[wr_addr_q[0]] = wdata_m;
         bvalid_m <= 1'b1;
         bid_m    <= awid;
@@ -398,16 +406,44 @@ module tb_ty_cmd;
       join_none
   end
 
-  // Flush stays high at least two cycles
-  logic flush_d;
+  // Flush pulses: at least two cycles, down only after both masters were idle
+  int unsigned flush_len = 0;
+  int unsigned flush_pulses = 0;
+  int unsigned flush_faults = 0;
+  logic        flush_d = 1'b0;
+  logic        idle_d = 1'b0;
+
   always @(posedge i_clk) begin
     flush_d <= flush;
-    if (flush_d && !flush && !$past(flush, 2)) fail("flush shorter than two cycles");
+    idle_d  <= rd_idle && wr_idle;
+    if (!i_rst_n) begin
+      flush_len = 0;
+    end else if (flush) begin
+      if (!flush_d) flush_pulses++;
+      flush_len++;
+    end else if (flush_d) begin
+      if (flush_len < 2) fail($sformatf("flush held %0d cycle", flush_len));
+      if (!idle_d) fail("flush fell before both masters were idle");
+      flush_len = 0;
+    end
   end
+
+  // Every status write of a failed job follows exactly one flush, and an OK job has none
+  task automatic check_flush_for_status(addr_t addr, logic [7:0] code);
+    if (flush) fail("status written during a flush");
+    if (code != 8'(ERR_NONE)) flush_faults++;
+    if (flush_pulses != ((code != 8'(ERR_NONE)) ? 1 : 0))
+      fail($sformatf("status of %h with code %0d after %0d flush pulses", addr, code, flush_pulses));
+    flush_pulses = 0;
+  endtask
 
   initial begin
     logic [31:0] data;
     logic [1:0] resp;
+    logic [31:0] busy_cycles;
+    logic [31:0] queries;
+    logic [31:0] fetches;
+    logic [31:0] capped;
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
@@ -525,6 +561,79 @@ module tb_ty_cmd;
     expect_reg(12'h030, 32'h105, "ERR_INFO status failed");
     expect_reg(12'h034, 32'd10, "ERR_HEAD status failed");
     expect_reg(12'h00C, 32'h0000_0502, "STATUS after failed status write");
+    bad_write = '1;
+    bad_read  = '1;
+
+    $display("tb_ty_cmd: ABORT while the fetch is outstanding");
+    reg_write(12'h008, 32'h5);
+    put_desc(11, build_desc(1'b0, 1'b0));
+    rd_delay = 60;
+    reg_write(12'h024, 32'd12);
+    wait (rd_addr_q.size() != 0);
+    repeat (5) @(posedge i_clk);
+    reg_write(12'h008, 32'h3);
+    wait_head(12);
+    expect_status(11, ERR_ABORTED, 0, 0, 0, "abort during the fetch");
+    rd_delay = 0;
+
+    $display("tb_ty_cmd: build, then an attention error");
+    reg_write(12'h008, 32'h5);
+    put_desc(12, build_desc(1'b0, 1'b0));
+    put_desc(13, attn_desc(1'b0, 4));
+    reg_write(12'h024, 32'd14);
+    fork
+      begin
+        @(posedge attn_start);
+        repeat (3) @(posedge i_clk);
+        attn_err_valid <= 1'b1;
+        @(posedge i_clk);
+        attn_err_valid <= 1'b0;
+      end
+    join_none
+    wait_head(14);
+    expect_status(12, ERR_NONE, 500, 123, 45, "build before the attention error");
+    expect_status(13, ERR_DESC, 0, 0, 0, "attention error");
+    if (flush_faults != 7) fail($sformatf("%0d failed jobs saw a flush, expected 7", flush_faults));
+
+    // Let the job stubs of the failed job finish their events
+    repeat (100) @(posedge i_clk);
+
+    $display("tb_ty_cmd: PERF_CLEAR and its neighbouring CTRL bits");
+    reg_write(12'h008, 32'h5);
+    reg_read(12'h040, busy_cycles, resp);
+    reg_read(12'h044, queries, resp);
+    reg_read(12'h048, fetches, resp);
+    reg_read(12'h054, capped, resp);
+    if (busy_cycles == 0 || queries == 0 || fetches == 0 || capped == 0)
+      fail("counters did not count before PERF_CLEAR");
+    reg_write(12'h008, 32'h0000_0008, 4'b1110);
+    reg_write(12'h008, 32'hFFFF_FFF7);
+    reg_write(12'h008, 32'h1);
+    expect_reg(12'h008, 32'h1, "CTRL after reserved bits");
+    expect_reg(12'h040, busy_cycles, "PERF_BUSY kept without PERF_CLEAR");
+    expect_reg(12'h044, queries, "PERF_QUERIES kept without PERF_CLEAR");
+    expect_reg(12'h048, fetches, "PERF_PAGE_FETCH kept without PERF_CLEAR");
+    expect_reg(12'h054, capped, "PERF_CAPPED kept without PERF_CLEAR");
+    if (ring_stat.halted || ring_stat.busy) fail("ABORT or RESUME acted while idle");
+    reg_write(12'h008, 32'h9);
+    expect_reg(12'h008, 32'h1, "CTRL reads ENABLE alone");
+    for (int r = 0; r < 7; r++) begin
+      logic [11:0] counter;
+      counter = (r == 6) ? 12'h060 : 12'(12'h040 + 4 * r);
+      expect_reg(counter, 32'd0, $sformatf("counter at %h after PERF_CLEAR", counter));
+    end
+    expect_reg(12'h058, 32'd123, "TABLE_OCCUPANCY not cleared");
+    expect_reg(12'h05C, 32'd3, "STASH_HIGH not cleared");
+    put_desc(14, attn_desc(1'b0, 3));
+    reg_write(12'h024, 32'd15);
+    wait_head(15);
+    expect_status(14, ERR_NONE, 3, 1, 3, "attention after PERF_CLEAR");
+    expect_reg(12'h044, 32'd3, "PERF_QUERIES counts again after PERF_CLEAR");
+    expect_reg(12'h048, 32'd3, "PERF_PAGE_FETCH counts again after PERF_CLEAR");
+    expect_reg(12'h054, 32'd1, "PERF_CAPPED counts again after PERF_CLEAR");
+    reg_read(12'h040, data, resp);
+    if (data == 0 || data >= busy_cycles) fail($sformatf("PERF_BUSY %0d after PERF_CLEAR", data));
+    if (flush_faults != 7) fail("a job without error raised the flush");
 
     repeat (10) @(posedge i_clk);
     if (errors == 0) $display("tb_ty_cmd: PASS");

@@ -5,6 +5,7 @@ module tb_out;
   import ty_pta_pkg::*;
 
   localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned RUN_LIMIT = 400000;
   localparam int unsigned DONE_DELAY_MAX = 6;
 
   typedef struct {
@@ -79,6 +80,19 @@ module tb_out;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // End the run at the first failure, so a broken writer cannot keep it printing
+  task automatic stop(string msg);
+    $error("tb_out: %s", msg);
+    $display("tb_out: FAILED after %0d cycles", cycle);
+    $finish;
+  endtask
+
+  // Cycle watchdog for the whole run
+  initial begin
+    repeat (RUN_LIMIT) @(posedge clk);
+    stop($sformatf("watchdog, run not finished after %0d cycles", RUN_LIMIT));
+  end
+
   // Compare a finished burst with the model
   function automatic int check_burst(input burst_t got, input wr_req_t got_req, input burst_t want);
     int mismatches;
@@ -141,6 +155,7 @@ module tb_out;
         end else begin
           errors += check_burst(got, got_req, expects.pop_front());
         end
+        if (errors != 0) stop($sformatf("%0d errors at burst %0d", errors, bursts_seen));
         done_due.push_back(cycle + $urandom_range(1, DONE_DELAY_MAX));
         bursts_seen++;
       end
@@ -316,7 +331,7 @@ module tb_out;
         drive_results();
         begin
           while (done_pulses == 0 && cycle - begin_cycle < WATCHDOG) @(posedge clk);
-          if (done_pulses == 0) $error("tb_out: no done after %0d cycles", WATCHDOG);
+          if (done_pulses == 0) stop($sformatf("no done after %0d cycles", WATCHDOG));
         end
       join
       repeat (20) @(posedge clk);

@@ -46,13 +46,23 @@ module tb_topk;
   longint    sel_cycle  [$];
   logic      full_rate;
   logic      running;
+  logic      flush;
+  logic      no_first_gap;
+  int        lanes_in;
+  int        lanes_out;
+  int        queries_in;
+  int        sel_out;
+  int        meta_out;
+  int        third_list_joins;
+  int        partial_folds;
+  int        flushes;
 
   ty_dist #(
       .RADIUS_EN(1'b1)
   ) u_dist (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_flush     (1'b0),
+      .i_flush     (flush),
       .i_cfg       (cfg),
       .i_cand_valid(cand_valid),
       .o_cand_ready(cand_ready),
@@ -66,7 +76,7 @@ module tb_topk;
   ty_topk u_topk (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_flush     (1'b0),
+      .i_flush     (flush),
       .i_cfg       (cfg),
       .i_dist_valid(dist_valid),
       .o_dist_ready(dist_ready),
@@ -158,6 +168,45 @@ module tb_topk;
       end
       if (query_done) done_seen++;
     end
+  end
+
+  // Nothing leaves the lanes or the selector ahead of its input since the last reset or flush
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lanes_in   <= 0;
+      lanes_out  <= 0;
+      queries_in <= 0;
+      sel_out    <= 0;
+      meta_out   <= 0;
+    end else begin
+      if (dist_valid && lanes_out >= lanes_in) begin
+        errors++;
+        $display("tb_topk: distance block %0d out with %0d blocks in since the last reset or flush",
+                 lanes_out + 1, lanes_in);
+      end
+      if (sel_valid && sel_out >= queries_in) begin
+        errors++;
+        $display("tb_topk: selector result with no query closed since the last reset or flush");
+      end
+      if (meta_valid && meta_out >= queries_in) begin
+        errors++;
+        $display("tb_topk: record header with no query closed since the last reset or flush");
+      end
+      lanes_in   <= lanes_in + int'(cand_valid && cand_ready);
+      lanes_out  <= lanes_out + int'(dist_valid && dist_ready);
+      queries_in <= queries_in + int'(dist_valid && dist_ready && dist_blk.last);
+      sel_out    <= sel_out + int'(sel_valid && sel_ready);
+      meta_out   <= meta_out + int'(meta_valid && meta_ready);
+    end
+  end
+
+  // Cover k = 32 queries whose three lists need a partial fold. The merge network is one
+  // round of slots deep, so the third list always parks before that fold returns and the
+  // join count must stay zero.
+  always @(posedge clk) begin
+    if (rst_n && !flush && u_topk.fold_issue && !u_topk.fold_final && !u_topk.fold_part_r)
+      partial_folds++;
+    if (rst_n && !flush && u_topk.fold2_load && u_topk.fold_part_r) third_list_joins++;
   end
 
   // Output readiness
@@ -261,10 +310,14 @@ module tb_topk;
 
   // Drive the blocks of a segment
   task automatic drive_blocks();
-    foreach (blocks[i]) begin
+    drive_range(blocks.size());
+  endtask
+
+  task automatic drive_range(int count);
+    for (int i = 0; i < count; i++) begin
       @(negedge clk);
       cand_valid = 1'b0;
-      while (!full_rate && $urandom_range(0, 3) == 0) @(negedge clk);
+      while (!full_rate && !(no_first_gap && i == 0) && $urandom_range(0, 3) == 0) @(negedge clk);
       cand_valid = 1'b1;
       cand       = blocks[i];
       @(posedge clk);
@@ -288,6 +341,11 @@ module tb_topk;
     cycle      = 0;
     segments   = 0;
     running    = 1'b0;
+    flush      = 1'b0;
+    no_first_gap = 1'b0;
+    third_list_joins = 0;
+    partial_folds = 0;
+    flushes    = 0;
     full_rate  = 1'b0;
     cand_valid = 1'b0;
     cand       = '0;
@@ -306,6 +364,24 @@ module tb_topk;
     forever begin
       read_segment(fd, nquery, ok, name);
       if (!ok) break;
+
+      // Cut every third segment with a flush in mid-stream, then run it whole
+      if (segments % 3 == 1) begin
+        int cut;
+        cut = 1 + $urandom_range(0, blocks.size() - 1);
+        sel_seen  = 0;
+        meta_seen = 0;
+        done_seen = 0;
+        running   = 1'b1;
+        drive_range(cut);
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+        running = 1'b0;
+        flush   = 1'b1;
+        repeat (2) @(negedge clk);
+        flush = 1'b0;
+        flushes++;
+        no_first_gap = 1'b1;
+      end
       sel_seen  = 0;
       meta_seen = 0;
       done_seen = 0;
@@ -324,6 +400,7 @@ module tb_topk;
           end
         end
       join
+      no_first_gap = 1'b0;
       repeat (20) @(posedge clk);
       running = 1'b0;
       if (done_seen != nquery) begin
@@ -341,7 +418,22 @@ module tb_topk;
     end
 
     $fclose(fd);
-    $display("tb_topk: %0d segments, %0d checks, %0d errors", segments, checks, errors);
+    $display("tb_topk: %0d segments, %0d checks, %0d errors, %0d flushes in mid-stream", segments, checks,
+             errors, flushes);
+    $display("tb_topk: %0d partial folds of three lists, %0d third lists found the fold back",
+             partial_folds, third_list_joins);
+    if (partial_folds == 0) begin
+      errors++;
+      $display("tb_topk: no query needed a partial fold");
+    end
+    if (third_list_joins != 0) begin
+      errors++;
+      $display("tb_topk: a third list found its fold back, which the proof rules out");
+    end
+    if (flushes == 0) begin
+      errors++;
+      $display("tb_topk: no flush in mid-stream was run");
+    end
     if (segments == 0 || checks == 0) $error("tb_topk: nothing was checked");
     if (errors != 0) $error("tb_topk: FAILED");
     else $display("tb_topk: PASSED");
