@@ -26,6 +26,9 @@ LOAD_LOCK = threading.Lock()
 # A mutant can keep a testbench printing forever, so every file is capped in size
 LOG_LIMIT = 1 << 30
 
+# Statuses of survivors that are closed: at most two waived, and proved equivalents
+CLOSED = ("waived", "equivalent")
+
 
 def read_table(path):
     rows = []
@@ -183,9 +186,15 @@ def main():
                         help="wall-clock limit of each step in seconds")
     parser.add_argument("--rev", default="",
                         help="take the design and tests from this commit, not the work tree")
-    parser.add_argument("--allowed", type=int, default=2,
-                        help="unwaived survivors that still pass the run")
+    parser.add_argument("--allowed", type=int, default=0,
+                        help="open survivors that still pass the run")
+    parser.add_argument("--work", default="",
+                        help="folder for the copies, build/mutants unless set")
     args = parser.parse_args()
+
+    global WORK
+    if args.work:
+        WORK = Path(args.work).resolve()
 
     resource.setrlimit(resource.RLIMIT_FSIZE, (LOG_LIMIT, LOG_LIMIT))
     table = Path(args.table)
@@ -241,8 +250,8 @@ def main():
                 print(f"runner error: {error!r}", flush=True)
                 results.append((None, "error", repr(error), 0.0))
                 continue
-            waived = row["status"].startswith("waived")
-            label = result + (" (waived)" if waived and result == "survived" else "")
+            closed = row["status"].split(":")[0] if row["status"].startswith(CLOSED) else ""
+            label = result + (f" ({closed})" if closed and result == "survived" else "")
             print(f"{row['id']} {label:17} {row['test']:28} {seconds:6.1f} s  "
                   f"{row['file']}:{row['line']} {row['operator']}  {detail}".rstrip(),
                   flush=True)
@@ -254,9 +263,13 @@ def main():
     for _, result, _, _ in results:
         count[result] = count.get(result, 0) + 1
     open_rows = [r for r, result, _, _ in results
-                 if r and result in ("survived", "timeout") and not r["status"].startswith("waived")]
+                 if r and (result == "timeout" or
+                           (result == "survived" and not r["status"].startswith(CLOSED)))]
     waived = [r for r, result, _, _ in results
               if r and result == "survived" and r["status"].startswith("waived")]
+    proved = [r for r, result, _, _ in results
+              if r and result == "survived" and r["status"].startswith("equivalent")]
+    waived_rows = [r for r in read_table(table) if r["status"].startswith("waived")]
     unrecorded = [r for r, result, _, _ in results if r and result in ("gone", "no build")]
     errors = [r for r, result, _, _ in results if result == "error"]
     summary = ", ".join(f"{n} {k}" for k, n in sorted(count.items()))
@@ -268,7 +281,7 @@ def main():
                 out.write(f"{row['id']}\t{result}\t{row['test']}\t{seconds:.1f}\t{detail}\n")
         out.write(f"summary: {summary}; {len(left)} left; {elapsed:.0f} s\n")
     print(f"summary: {summary}; {len(left)} left the table; {len(waived)} waived; "
-          f"{elapsed:.0f} s")
+          f"{len(proved)} proved equivalent; {elapsed:.0f} s")
     status = 0
     if errors:
         print(f"{len(errors)} mutants could not be judged")
@@ -277,12 +290,16 @@ def main():
         print("record these in the table as gone or no build: "
               + " ".join(r["id"] for r in unrecorded))
         status = 1
+    if len(waived_rows) > 2:
+        print(f"{len(waived_rows)} rows are waived, more than two: "
+              + " ".join(r["id"] for r in waived_rows))
+        status = 1
     if len(open_rows) > args.allowed:
-        print(f"{len(open_rows)} unwaived survivors or time-outs, more than {args.allowed}: "
+        print(f"{len(open_rows)} open survivors or time-outs, more than {args.allowed}: "
               + " ".join(r["id"] for r in open_rows))
         status = 1
     elif open_rows:
-        print("unwaived survivors: " + " ".join(r["id"] for r in open_rows))
+        print("open survivors: " + " ".join(r["id"] for r in open_rows))
     return status
 
 
