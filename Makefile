@@ -10,7 +10,7 @@ bias_of    = $(word 1,$(subst _, ,$(1)))
 radius_of  = $(word 2,$(subst _, ,$(1)))
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test elab test-unit test-top clean
+.PHONY: all lint test elab test-unit test-top formal mutants clean
 
 all: lint test elab
 
@@ -39,6 +39,15 @@ elab: $(addprefix elab-,$(VARIANTS))
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*) -f $(RTL_F)
+
+# Formal proofs and the simulation of their harnesses
+formal:
+	python3 dv/formal/run_formal.py -j $(JOBS)
+	python3 dv/mutants/run_proofs.py
+
+# One-line RTL faults, each applied to a copy and run against its test
+mutants:
+	python3 dv/mutants/run_mutants.py -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
