@@ -263,8 +263,9 @@ Interrupt
 
 DONE is set when a descriptor with the IRQ flag completes without error, in
 the cycle its head increment becomes visible. ERROR is set when any descriptor
-ends with an error, whatever its IRQ flag. ``o_irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero. Writing 1 to a bit clears it, but a
+ends with an error, whatever its IRQ flag. ``o_irq`` leaves from a register,
+so it is high from the cycle after ``IRQ_STATUS & IRQ_ENABLE`` becomes non-zero
+until the cycle after it becomes zero. Writing 1 to a bit clears it, but a
 bit that hardware sets in the same cycle stays set.
 
 Descriptor ring
@@ -304,6 +305,9 @@ ring never releases a later descriptor at the same index.
      - The job ends with ABORTED
    * - ABORT while an error is being handled or the status is being written
      - Ignored. The first error code stands
+   * - ABORT after the job's units have finished, while its last transfers
+       drain
+     - Ignored. The job completes without error
    * - RESUME while not halted
      - Ignored
    * - W1C of an ``IRQ_STATUS`` bit in the cycle hardware sets it
