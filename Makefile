@@ -10,7 +10,7 @@ bias_of    = $(word 1,$(subst _, ,$(1)))
 radius_of  = $(word 2,$(subst _, ,$(1)))
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test elab test-unit test-top formal mutants clean
+.PHONY: all lint test elab test-unit test-top formal mutants coverage clean
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ elab-%:
 formal:
 	python3 dv/formal/run_formal.py -j $(JOBS)
 	python3 dv/mutants/run_proofs.py
+
+# Line and branch coverage of the RTL over the unit and top-level tests, and the cover points
+coverage:
+	VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py -j $(JOBS)
 
 # One-line RTL faults, each applied to a copy and run against its test
 mutants:
