@@ -98,6 +98,41 @@ Test plan
    * - Targets
      - target_rate, target_mac, accuracy
 
+Cover points
+------------
+
+``dv/tb/tb_cover.sv`` binds these cover points into the top level. The
+coverage run (make coverage) fails when any of them is never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - c_build_job, c_attn_job
+     - A build job and an attention job start
+   * - c_interrupt, c_error_flush
+     - The interrupt rises, an error flushes the units
+   * - c_abort_busy, c_resume_halted
+     - ABORT during a job, RESUME of a halted ring
+   * - c_status_write_failed
+     - A status write gets an error response
+   * - c_register_slverr
+     - A register read answers SLVERR
+   * - c_table_full, c_pool_full, c_insert_stall
+     - TABLE_FULL, POOL_FULL, a hash request refused for a cycle
+   * - c_capped_query, c_mac_busy
+     - A query cut at 256 candidates, the MAC lanes at work
+   * - c_full_page_fill, c_longest_record
+     - A 32-beat page fill, a 7-beat record (k = 32, C = 64)
+   * - c_read_interleaved, c_write_stalled
+     - Read bursts of two IDs interleaved, W backpressure
+   * - c_read_error, c_write_error
+     - Error responses on R and B
+   * - c_reset_after_run
+     - A reset after the block has run
+
 Unit testbenches
 ----------------
 
