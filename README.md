@@ -53,14 +53,17 @@ ASAP7 at 384 MHz with one clock.
 ## Running the checks
 
 ```
-make lint test elab
+make lint test elab formal mutants coverage
 ```
 
 `make lint` runs Verilator and slang on all four builds (BIAS_EN and
 RADIUS_EN each 0 or 1). `make test` runs the unit testbenches and the
 top-level tests. `make elab` reads the whole design through synthesis and
 refuses latches, combinational loops, and undriven or multiply driven nets.
-The Python packages the tests import are listed in dv/requirements.txt.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs each row of the
+mutant table against its test, and `make coverage` reruns the tests under
+Verilator for line, branch and cover-point coverage. The Python packages the
+tests import are listed in dv/requirements.txt.
 `make synth` synthesizes the whole design (or one unit with UNIT=ty_hash) at
 the slow corner. The tools behind each step are listed in tools/README.rst.
 
@@ -77,6 +80,9 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Selector, 14 blocks a query | 16 cycles | 17.95 | make test (unit topk) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
+| Line and branch coverage of the RTL | 90 % | 99.5 % and 99.3 % | make coverage |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
+| Formal proofs | | 6 proved unbounded, 3 bounded at depth 9 to 11 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps | -529 ps | make synth |
 
 ## Known issues
