@@ -40,86 +40,98 @@ module ty_out
   localparam int unsigned VALUE_BEAT_IDX_W = $clog2(MAX_C / BF16_PER_BEAT);
 
   // Job shape
-  logic          [                 7:0]              channels;
-  logic          [   RECORD_BEAT_W-1:0]              idx_beats;
-  logic          [   RECORD_BEAT_W-1:0]              value_beats;
-  logic          [   RECORD_BEAT_W-1:0]              record_beats;
-  logic          [         SEL_CNT_W:0]              k_count;
-  logic          [           MAX_H-1:0]              head_on;
+  logic          [                 7:0]                channels;
+  logic          [   RECORD_BEAT_W-1:0]                idx_beats;
+  logic          [   RECORD_BEAT_W-1:0]                value_beats;
+  logic          [   RECORD_BEAT_W-1:0]                record_beats;
+  logic          [         SEL_CNT_W:0]                k_count;
+  logic          [           MAX_H-1:0]                head_on;
 
   // Value input and conversion
-  logic                                              res_take;
-  logic          [  VALUE_CREDIT_W-1:0]              res_credit_r;
-  logic          [VALUE_BEAT_IDX_W-1:0]              res_beat_r;
-  logic          [VALUE_BEAT_IDX_W-1:0]              res_beat;
-  logic                                              scale_sign;
-  logic          [      FP32_EXP_W-1:0]              scale_exp;
-  logic          [           SIG_W-1:0]              scale_sig;
-  logic                                              abs_valid_r;
-  beat_side_t                                        abs_side_r;
-  lane_abs_t     [     VALUE_LANES-1:0]              abs_r;
-  logic                                              partial_valid_r;
-  beat_side_t                                        partial_side_r;
-  lane_partial_t [     VALUE_LANES-1:0]              partial_r;
-  logic                                              product_valid_r;
-  beat_side_t                                        product_side_r;
-  lane_product_t [     VALUE_LANES-1:0]              product_r;
-  logic                                              count_valid_r;
-  beat_side_t                                        count_side_r;
-  lane_count_t   [     VALUE_LANES-1:0]              count_r;
-  logic                                              norm_valid_r;
-  beat_side_t                                        norm_side_r;
-  lane_norm_t    [     VALUE_LANES-1:0]              norm_r;
-  logic                                              round_valid_r;
-  value_beat_t                                       round_r;
-  logic          [     VALUE_LANES-1:0][SHIFT_W-1:0] lead_nxt;
-  beat_t                                             bf16_nxt;
-  logic          [           EXP_W-1:0]              exponent_nxt     [VALUE_LANES];
+  logic                                                res_take;
+  logic          [  VALUE_CREDIT_W-1:0]                res_credit_r;
+  logic          [VALUE_BEAT_IDX_W-1:0]                res_beat_r;
+  logic          [VALUE_BEAT_IDX_W-1:0]                res_beat;
+  logic                                                scale_sign_r;
+  logic          [      FP32_EXP_W-1:0]                scale_exp_r;
+  logic          [           SIG_W-1:0]                scale_sig_r;
+  logic                                                abs_valid_r;
+  beat_side_t                                          abs_side_r;
+  lane_abs_t     [     VALUE_LANES-1:0]                abs_r;
+  logic                                                partial_valid_r;
+  beat_side_t                                          partial_side_r;
+  lane_partial_t [     VALUE_LANES-1:0]                partial_r;
+  logic                                                split_valid_r;
+  beat_side_t                                          split_side_r;
+  lane_split_t   [     VALUE_LANES-1:0]                split_r;
+  logic                                                product_valid_r;
+  beat_side_t                                          product_side_r;
+  lane_product_t [     VALUE_LANES-1:0]                product_r;
+  logic                                                count_valid_r;
+  beat_side_t                                          count_side_r;
+  lane_count_t   [     VALUE_LANES-1:0]                count_r;
+  logic                                                norm_valid_r;
+  beat_side_t                                          norm_side_r;
+  lane_norm_t    [     VALUE_LANES-1:0]                norm_r;
+  logic                                                round_valid_r;
+  value_beat_t                                         round_r;
+  logic          [     VALUE_LANES-1:0][  SHIFT_W-1:0] lead_nxt;
+  logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] partial_sum;
+  logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] partial_carry;
+  logic          [     VALUE_LANES-1:0][      LOW_W:0] low_nxt;
+  beat_t                                               bf16_nxt;
+  logic          [           EXP_W-1:0]                exponent_nxt     [VALUE_LANES];
 
   // Buffers
-  logic                                              meta_ready;
-  logic                                              meta_valid;
-  rec_meta_t                                         meta;
-  logic                                              meta_pop;
-  logic          [      META_CNT_W-1:0]              meta_count;
-  logic                                              value_push_ready;
-  logic                                              value_valid;
-  value_beat_t                                       value_head;
-  logic                                              value_pop;
-  logic          [     VALUE_CNT_W-1:0]              value_count;
+  logic                                                meta_ready;
+  logic                                                meta_valid;
+  rec_meta_t                                           meta;
+  logic                                                meta_pop;
+  logic          [      META_CNT_W-1:0]                meta_count;
+  logic                                                value_push_ready;
+  logic                                                value_valid;
+  value_beat_t                                         value_head;
+  logic                                                value_pop;
+  logic          [     VALUE_CNT_W-1:0]                value_count;
 
   // Record sequencer
-  logic                                              start_record;
-  logic                                              record_active_r;
-  logic          [   RECORD_BEAT_W-1:0]              beat_idx_r;
-  logic                                              beat_load;
-  logic                                              beat_final;
-  wr_beat_t                                          beat_nxt;
-  logic                                              req_valid_r;
-  wr_req_t                                           req_r;
-  logic                                              beat_valid_r;
-  wr_beat_t                                          beat_r;
+  logic                                                start_record;
+  logic                                                record_active_r;
+  logic          [   RECORD_BEAT_W-1:0]                beat_idx_r;
+  logic                                                beat_load;
+  logic                                                beat_final;
+  wr_beat_t                                            beat_nxt;
+  logic                                                req_valid_r;
+  wr_req_t                                             req_r;
+  logic                                                beat_valid_r;
+  wr_beat_t                                            beat_r;
 
   // Completion
-  logic                                              active_r;
-  logic          [                15:0]              done_count_r;
-  logic                                              done_r;
-  logic                                              evt_query_r;
+  logic                                                active_r;
+  logic          [                15:0]                done_count_r;
+  logic                                                done_r;
+  logic                                                evt_query_r;
 
-  assign channels     = 8'(1) << i_cfg.c_log2;
-  assign idx_beats    = (i_cfg.k_log2_div8 == 2'd2) ? RECORD_BEAT_W'(2) : RECORD_BEAT_W'(1);
+  assign channels = 8'(1) << i_cfg.c_log2;
+  assign idx_beats = (i_cfg.k_log2_div8 == 2'd2) ? RECORD_BEAT_W'(2) : RECORD_BEAT_W'(1);
   assign value_beats  = (i_cfg.c_log2 > 3'd4) ? RECORD_BEAT_W'(1) << (i_cfg.c_log2 - 3'd4) : RECORD_BEAT_W'(1);
   assign record_beats = RECORD_BEAT_W'(1) + idx_beats + value_beats;
-  assign k_count      = (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
-  assign head_on      = MAX_H'((9'(1) << (9'(1) << i_cfg.h_log2)) - 9'(1));
-  assign scale_sign   = i_cfg.out_scale[31];
-  assign scale_exp    = i_cfg.out_scale[FP32_MANT_W+:FP32_EXP_W];
-  assign scale_sig    = {1'b1, i_cfg.out_scale[FP32_MANT_W-1:0]};
+  assign k_count = (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
+  assign head_on = MAX_H'((9'(1) << (9'(1) << i_cfg.h_log2)) - 9'(1));
+
+  // Copy the output scale at the job start, because it feeds every multiplier
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      scale_sign_r <= i_cfg.out_scale[31];
+      scale_exp_r  <= i_cfg.out_scale[FP32_MANT_W+:FP32_EXP_W];
+      scale_sig_r  <= {1'b1, i_cfg.out_scale[FP32_MANT_W-1:0]};
+    end
+  end
 
   // Take result beats only against room in the value buffer
-  assign o_res_ready  = (res_credit_r != '0) && i_rst_n;
-  assign res_take     = i_res_valid && o_res_ready;
-  assign res_beat     = i_res.first ? '0 : res_beat_r;
+  assign o_res_ready = (res_credit_r != '0) && i_rst_n;
+  assign res_take    = i_res_valid && o_res_ready;
+  assign res_beat    = i_res.first ? '0 : res_beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -136,6 +148,7 @@ module ty_out
     if (!i_rst_n || i_flush) begin
       abs_valid_r     <= 1'b0;
       partial_valid_r <= 1'b0;
+      split_valid_r   <= 1'b0;
       product_valid_r <= 1'b0;
       count_valid_r   <= 1'b0;
       norm_valid_r    <= 1'b0;
@@ -143,10 +156,25 @@ module ty_out
     end else begin
       abs_valid_r     <= res_take;
       partial_valid_r <= abs_valid_r;
-      product_valid_r <= partial_valid_r;
+      split_valid_r   <= partial_valid_r;
+      product_valid_r <= split_valid_r;
       count_valid_r   <= product_valid_r;
       norm_valid_r    <= count_valid_r;
       round_valid_r   <= norm_valid_r;
+    end
+  end
+
+  // Multiply each magnitude by the scale significand, leaving the carries unresolved
+  always_comb begin
+    for (int lane = 0; lane < VALUE_LANES; lane++) begin
+      {partial_carry[lane], partial_sum[lane]} = csa_multiply(abs_r[lane].mag, scale_sig_r);
+    end
+  end
+
+  // Add the low halves of the carry-save rows
+  always_comb begin
+    for (int lane = 0; lane < VALUE_LANES; lane++) begin
+      low_nxt[lane] = (LOW_W + 1)'(partial_r[lane].sum_row[LOW_W-1:0]) + (LOW_W + 1)'(partial_r[lane].carry_row[LOW_W-1:0]);
     end
   end
 
@@ -175,7 +203,7 @@ module ty_out
       sticky = |norm_r[lane].norm[PRODUCT_W-BF16_MANT_W-3:0];
       round_up = guard && (sticky || mant[0]);
       mant_round = {1'b0, mant} + (BF16_MANT_W + 2)'(round_up);
-      exponent = EXP_W'(scale_exp) + EXP_W'(EXP_OFFSET) - EXP_W'(norm_r[lane].lead) + EXP_W'(mant_round[BF16_MANT_W+1]);
+      exponent = EXP_W'(scale_exp_r) + EXP_W'(EXP_OFFSET) - EXP_W'(norm_r[lane].lead) + EXP_W'(mant_round[BF16_MANT_W+1]);
       exponent_nxt[lane] = exponent;
       if (norm_r[lane].zero) begin
         bf16_nxt[lane*16+:16] = '0;
@@ -197,7 +225,7 @@ module ty_out
       logic                    beyond;
       acc    = i_res.acc[lane];
       beyond = (8'({res_beat, LANE_IDX_W'(lane)}) >= channels);
-      abs_r[lane].sign <= acc[ACC_W-1] ^ scale_sign;
+      abs_r[lane].sign <= acc[ACC_W-1] ^ scale_sign_r;
       abs_r[lane].zero <= (acc == '0) || beyond;
       abs_r[lane].mag  <= acc[ACC_W-1] ? MAG_W'(-acc) : MAG_W'(acc);
     end
@@ -206,15 +234,29 @@ module ty_out
     for (int lane = 0; lane < VALUE_LANES; lane++) begin
       partial_r[lane].sign <= abs_r[lane].sign;
       partial_r[lane].zero <= abs_r[lane].zero;
-      partial_r[lane].high <= PARTIAL_W'(abs_r[lane].mag[MAG_W-1:HALF_W]) * PARTIAL_W'(scale_sig);
-      partial_r[lane].low  <= PARTIAL_W'(abs_r[lane].mag[HALF_W-1:0]) * PARTIAL_W'(scale_sig);
+      partial_r[lane].sum_row <= partial_sum[lane];
+      partial_r[lane].carry_row <= partial_carry[lane];
     end
 
-    product_side_r <= partial_side_r;
+    // Resolve the carries in two halves, low half first
+    split_side_r <= partial_side_r;
     for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      product_r[lane].sign  <= partial_r[lane].sign;
-      product_r[lane].zero  <= partial_r[lane].zero;
-      product_r[lane].exact <= (PRODUCT_W'(partial_r[lane].high) << HALF_W) + PRODUCT_W'(partial_r[lane].low);
+      split_r[lane].sign       <= partial_r[lane].sign;
+      split_r[lane].zero       <= partial_r[lane].zero;
+      split_r[lane].low_carry  <= low_nxt[lane][LOW_W];
+      split_r[lane].low        <= low_nxt[lane][LOW_W-1:0];
+      split_r[lane].high_sum   <= partial_r[lane].sum_row[PRODUCT_W-1:LOW_W];
+      split_r[lane].high_carry <= partial_r[lane].carry_row[PRODUCT_W-1:LOW_W];
+    end
+
+    product_side_r <= split_side_r;
+    for (int lane = 0; lane < VALUE_LANES; lane++) begin
+      product_r[lane].sign <= split_r[lane].sign;
+      product_r[lane].zero <= split_r[lane].zero;
+      product_r[lane].exact <= {
+        split_r[lane].high_sum + split_r[lane].high_carry + HIGH_W'(split_r[lane].low_carry),
+        split_r[lane].low
+      };
     end
 
     count_side_r <= product_side_r;

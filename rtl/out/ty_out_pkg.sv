@@ -6,9 +6,9 @@ package ty_out_pkg;
 
   localparam int unsigned SIG_W = 24;
   localparam int unsigned MAG_W = ACC_W;
-  localparam int unsigned HALF_W = MAG_W / 2;
-  localparam int unsigned PARTIAL_W = HALF_W + SIG_W;
   localparam int unsigned PRODUCT_W = MAG_W + SIG_W;
+  localparam int unsigned LOW_W = PRODUCT_W / 2;
+  localparam int unsigned HIGH_W = PRODUCT_W - LOW_W;
   localparam int unsigned SHIFT_W = $clog2(PRODUCT_W);
   localparam int unsigned EXP_W = 10;
   localparam int unsigned BF16_MANT_W = 7;
@@ -40,9 +40,18 @@ package ty_out_pkg;
   typedef struct packed {
     logic                 sign;
     logic                 zero;
-    logic [PARTIAL_W-1:0] high;
-    logic [PARTIAL_W-1:0] low;
+    logic [PRODUCT_W-1:0] sum_row;
+    logic [PRODUCT_W-1:0] carry_row;
   } lane_partial_t;
+
+  typedef struct packed {
+    logic              sign;
+    logic              zero;
+    logic              low_carry;
+    logic [LOW_W-1:0]  low;
+    logic [HIGH_W-1:0] high_sum;
+    logic [HIGH_W-1:0] high_carry;
+  } lane_split_t;
 
   typedef struct packed {
     logic                 sign;
@@ -68,5 +77,47 @@ package ty_out_pkg;
     beat_side_t side;
     beat_t      data;
   } value_beat_t;
+
+  // Rows left after LEVEL levels of 3:2 carry-save compressors on ROWS rows
+  function automatic int unsigned csa_rows(int unsigned rows, int unsigned level);
+    int unsigned count = rows;
+    for (int unsigned step = 0; step < level; step++) count = 2 * (count / 3) + count % 3;
+    return count;
+  endfunction
+
+  function automatic int unsigned csa_levels(int unsigned rows);
+    int unsigned level = 0;
+    while (csa_rows(rows, level) > 2) level++;
+    return level;
+  endfunction
+
+  localparam int unsigned CSA_LEVELS = csa_levels(MAG_W);
+
+  // Multiply a magnitude by a significand and leave the carries unresolved. Live rows stay at the
+  // front of the array, so each level compresses the same triples whatever the row count.
+  function automatic logic [1:0][PRODUCT_W-1:0] csa_multiply(logic [MAG_W-1:0] mag,
+                                                             logic [SIG_W-1:0] sig);
+    logic [PRODUCT_W-1:0] rows[MAG_W];
+    logic [PRODUCT_W-1:0] next[MAG_W];
+
+    for (int bit_pos = 0; bit_pos < MAG_W; bit_pos++) begin
+      rows[bit_pos] = mag[bit_pos] ? (PRODUCT_W'(sig) << bit_pos) : '0;
+    end
+
+    for (int level = 0; level < CSA_LEVELS; level++) begin
+      for (int row = 0; row < MAG_W; row++) next[row] = '0;
+      for (int group = 0; group < MAG_W / 3; group++) begin
+        next[2*group] = rows[3*group] ^ rows[3*group+1] ^ rows[3*group+2];
+        next[2*group+1] = ((rows[3*group] & rows[3*group+1]) | (rows[3*group] & rows[3*group+2]) |
+                           (rows[3*group+1] & rows[3*group+2])) << 1;
+      end
+      for (int rest = 3 * (MAG_W / 3); rest < MAG_W; rest++) begin
+        next[2*(MAG_W/3)+rest-3*(MAG_W/3)] = rows[rest];
+      end
+      rows = next;
+    end
+
+    return {rows[1], rows[0]};
+  endfunction
 
 endpackage

@@ -117,10 +117,15 @@ module ty_topk
   logic                                           fold_part_r;
   logic                                           fold_final;
   tag_t                                           head_tag_r;
+  tag_t                                           head_tag_nxt;
   logic        [QUERY_SLOTS-1:0]                  sealed_r;
+  logic        [QUERY_SLOTS-1:0]                  sealed_nxt;
   logic        [QUERY_SLOTS-1:0][ PAIR_SEQ_W-1:0] pending_r;
-  logic                                           head_closed;
+  logic        [QUERY_SLOTS-1:0][ PAIR_SEQ_W-1:0] pending_nxt;
   logic        [QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_r;
+  logic        [QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_nxt;
+  logic                                           head_closed_r;
+  logic        [TOKEN_CNT_W-1:0]                  head_tokens_r;
   logic                                           out_free;
 
   // Outputs
@@ -323,7 +328,7 @@ module ty_topk
 
     running    = out_tok_valid && (out_tok_meta.kind == TOK_LIST);
     hold_match = hold_valid_r && (hold_tag_r == out_tok_meta.tag);
-    head_done  = running && (out_tok_meta.tag == head_tag_r) && head_closed;
+    head_done  = running && (out_tok_meta.tag == head_tag_r) && head_closed_r;
     list_issue = 1'b0;
 
     if (list_phase) begin
@@ -336,7 +341,7 @@ module ty_topk
         vacate     = 1'b1;
       end else if (head_done) begin
         // Park two lists for a fold in a pair slot
-        if (tokens_r[head_tag_r] == TOKEN_CNT_W'(1)) begin
+        if (head_tokens_r == TOKEN_CNT_W'(1)) begin
           emit_list = out_free;
           vacate    = out_free;
           if (!out_free) list_op = LOP_RECIRC;
@@ -492,7 +497,7 @@ module ty_topk
   end
 
   // A fold of two out of three lists goes on to meet the third
-  assign fold_final = (tokens_r[head_tag_r] == TOKEN_CNT_W'(2));
+  assign fold_final = (head_tokens_r == TOKEN_CNT_W'(2));
 
   // Fold registers hold lists of the oldest query
   always_ff @(posedge i_clk) begin
@@ -527,40 +532,54 @@ module ty_topk
     if (fold2_load) fold2_r <= out_tok_ent;
   end
 
-  // A query closes once its last blocks have issued and none of its pairs is still on the way
-  assign head_closed = sealed_r[head_tag_r] && (pending_r[head_tag_r] == '0);
-
   // Query table: lists held, pairs on the way and whether the last blocks have issued
+  always_comb begin
+    tokens_nxt   = tokens_r;
+    sealed_nxt   = sealed_r;
+    pending_nxt  = pending_r;
+    head_tag_nxt = head_tag_r;
+    if (list_op == LOP_NEW) begin
+      tokens_nxt[hold_tag_r] = tokens_r[hold_tag_r] + 1'b1;
+    end
+    if (list_issue) begin
+      tokens_nxt[sort_meta.tag] = tokens_r[sort_meta.tag] + 1'b1;
+    end
+    if (fold_issue || fold_meet) begin
+      tokens_nxt[head_tag_r] = tokens_r[head_tag_r] - 1'b1;
+    end
+    if (pair_issue) begin
+      pending_nxt[sort_meta.tag] = pending_r[sort_meta.tag] + 1'b1;
+    end
+    if (hold_pop) begin
+      pending_nxt[hold_tag_r] = pending_r[hold_tag_r] - 1'b1;
+    end
+    if (blocks_issue && sort_meta.last) begin
+      sealed_nxt[sort_meta.tag] = 1'b1;
+    end
+    if (emit) begin
+      tokens_nxt[head_tag_r] = '0;
+      sealed_nxt[head_tag_r] = 1'b0;
+      head_tag_nxt           = head_tag_r + 1'b1;
+    end
+  end
+
+  // Look up the oldest query a cycle ahead, to keep the table read off the slot decisions. A query
+  // closes once its last blocks have issued and none of its pairs is still on the way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      head_tag_r <= '0;
-      sealed_r   <= '0;
-      pending_r  <= '0;
-      tokens_r   <= '0;
+      head_tag_r    <= '0;
+      sealed_r      <= '0;
+      pending_r     <= '0;
+      tokens_r      <= '0;
+      head_closed_r <= 1'b0;
+      head_tokens_r <= '0;
     end else begin
-      if (list_op == LOP_NEW) begin
-        tokens_r[hold_tag_r] <= tokens_r[hold_tag_r] + 1'b1;
-      end
-      if (list_issue) begin
-        tokens_r[sort_meta.tag] <= tokens_r[sort_meta.tag] + 1'b1;
-      end
-      if (fold_issue || fold_meet) begin
-        tokens_r[head_tag_r] <= tokens_r[head_tag_r] - 1'b1;
-      end
-      if (pair_issue) begin
-        pending_r[sort_meta.tag] <= pending_r[sort_meta.tag] + 1'b1;
-      end
-      if (hold_pop) begin
-        pending_r[hold_tag_r] <= pending_r[hold_tag_r] - 1'b1;
-      end
-      if (blocks_issue && sort_meta.last) begin
-        sealed_r[sort_meta.tag] <= 1'b1;
-      end
-      if (emit) begin
-        tokens_r[head_tag_r] <= '0;
-        sealed_r[head_tag_r] <= 1'b0;
-        head_tag_r           <= head_tag_r + 1'b1;
-      end
+      head_tag_r    <= head_tag_nxt;
+      sealed_r      <= sealed_nxt;
+      pending_r     <= pending_nxt;
+      tokens_r      <= tokens_nxt;
+      head_closed_r <= sealed_nxt[head_tag_nxt] && (pending_nxt[head_tag_nxt] == '0);
+      head_tokens_r <= tokens_nxt[head_tag_nxt];
     end
   end
 
@@ -668,7 +687,10 @@ module ty_topk
   a_third_list_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     list_phase && out_tok_valid && (out_tok_meta.kind == TOK_LIST) && !(hold_valid_r && (hold_tag_r == out_tok_meta.tag))
-    && (out_tok_meta.tag == head_tag_r) && head_closed && fold_part_r |-> !fold1_valid_r);
+    && (out_tok_meta.tag == head_tag_r) && head_closed_r && fold_part_r |-> !fold1_valid_r);
+  a_head_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    head_closed_r == (sealed_r[head_tag_r] && (pending_r[head_tag_r] == '0)) && head_tokens_r == tokens_r[head_tag_r]);
 `endif
 
 endmodule
