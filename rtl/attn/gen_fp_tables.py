@@ -22,9 +22,11 @@ def table(name, width, values):
     lines.append("")
 
 
-# 2^-(i/128) and 2^-(i/16384) in Q1.32
+# 2^-(i/128) in Q1.32
 table("EXP_COARSE", 33, [round(2**32 * 2 ** (-i / 128)) for i in range(128)])
-table("EXP_FINE", 33, [round(2**32 * 2 ** (-i / 16384)) for i in range(128)])
+# 1 - 2^-(i/16384) in Q0.32, and ln(2) 2^-(i/16384) in Q0.24
+table("EXP_DELTA", 25, [round(2**32 * (1 - 2 ** (-i / 16384))) for i in range(128)])
+table("EXP_SLOPE", 24, [round(2**24 * math.log(2) * 2 ** (-i / 16384)) for i in range(128)])
 # 1 / (1 + (i + 0.5) / 256) in Q1.16
 table("RECIP_SEED", 17, [round(2**16 / (1 + (i + 0.5) / 256)) for i in range(256)])
 lines.append("endpackage")

@@ -219,8 +219,8 @@ module ty_attn
   sm_wrow_t                          wrow;
   logic                              wsum_valid;
   sm_wsum_t                          wsum_head;
-  logic                              sm_done;
-  query_idx_t                        sm_done_qidx;
+  logic                              sm_start;
+  query_idx_t                        sm_start_qidx;
   logic                              group_pop;
 
   // Q.K issue: one group of four keys a cycle from a complete query, with
@@ -386,11 +386,11 @@ module ty_attn
       .o_wsum_valid (wsum_valid),
       .o_wsum       (wsum_head),
       .i_wsum_pop   (av_go && av_last),
-      .o_done       (sm_done),
-      .o_done_qidx  (sm_done_qidx)
+      .o_start      (sm_start),
+      .o_start_qidx (sm_start_qidx)
   );
 
-  // Value requests, one for each query whose weights are ready
+  // Value requests, one for each query as its weights start
   logic       vreq_valid;
   logic       vreq_room;
   query_idx_t vreq_qidx;
@@ -402,12 +402,12 @@ module ty_attn
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(clear),
-      .i_valid(sm_done),
+      .i_valid(sm_start),
       // verilator lint_off PINCONNECTEMPTY
       // Room is reserved ahead by counts of rows or queries
       .o_ready(),
       // verilator lint_on PINCONNECTEMPTY
-      .i_data (sm_done_qidx),
+      .i_data (sm_start_qidx),
       .o_valid(vreq_valid),
       .i_ready(vreq_room),
       .o_data (vreq_qidx),

@@ -42,8 +42,8 @@ package ty_attn_pkg;
   localparam logic [FP_EXP_W-1:0] BIAS_EXP_LIMIT = 8'd227;
 
   // Pipeline depths of the arithmetic units
-  localparam int unsigned FP_ADD_LAT = 3;
-  localparam int unsigned FP_MUL_LAT = 3;
+  localparam int unsigned FP_ADD_LAT = 4;
+  localparam int unsigned FP_MUL_LAT = 4;
   localparam int unsigned FP_EXP_LAT = 10;
   localparam int unsigned FP_RECIP_LAT = 9;
 
@@ -117,6 +117,21 @@ package ty_attn_pkg;
     return x[31] ? ~x : {1'b1, x[30:0]};
   endfunction
 
+  // fp_order(a) > fp_order(b), from the signs and a compare of the
+  // magnitudes, so the sign bits drive few gates
+  function automatic logic fp_greater(fp32_t a, fp32_t b);
+    logic both_zero;
+    both_zero = (a[30:0] == '0) && (b[30:0] == '0);
+    case ({
+      a[31], b[31]
+    })
+      2'b00:   return a[30:0] > b[30:0];
+      2'b11:   return a[30:0] < b[30:0];
+      2'b01:   return !both_zero;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Exact conversion of a small integer to FP32
   function automatic fp32_t fp_from_int(logic signed [DIFF_W-1:0] value);
     logic        [DIFF_W-1:0] mag;
@@ -138,27 +153,40 @@ package ty_attn_pkg;
     return result;
   endfunction
 
-  // Round a positive Q1.32 fraction times 2^scale to FP32, flushing below
-  // the normal range. The fraction is at least 0.25.
-  function automatic fp32_t fp_round_q32(logic [32:0] frac, logic signed [9:0] scale);
-    logic        [32:0] norm;
+  // Q1.32 fraction of the exp and reciprocal units, shifted so its leading
+  // one sits in bit 32, with the biased exponent of the result
+  typedef struct packed {
+    logic [32:0]       frac;
+    logic signed [9:0] expo;
+  } fp_norm_t;
+
+  // Normalize a positive Q1.32 fraction times 2^scale. The fraction is at
+  // least 0.25.
+  function automatic fp_norm_t fp_norm_q32(logic [32:0] frac, logic signed [9:0] scale);
+    fp_norm_t result;
+    if (frac[32]) begin
+      result.frac = frac;
+      result.expo = scale + 10'sd127;
+    end else if (frac[31]) begin
+      result.frac = frac << 1;
+      result.expo = scale + 10'sd126;
+    end else begin
+      result.frac = frac << 2;
+      result.expo = scale + 10'sd125;
+    end
+    return result;
+  endfunction
+
+  // Round a normalized fraction to FP32, flushing below the normal range
+  function automatic fp32_t fp_round_norm(fp_norm_t value);
     logic signed [ 9:0] expo;
     logic        [24:0] mant;
     logic               round_bit;
     logic               sticky;
-    if (frac[32]) begin
-      norm = frac;
-      expo = scale + 10'sd127;
-    end else if (frac[31]) begin
-      norm = frac << 1;
-      expo = scale + 10'sd126;
-    end else begin
-      norm = frac << 2;
-      expo = scale + 10'sd125;
-    end
-    round_bit = norm[8];
-    sticky    = |norm[7:0];
-    mant      = {1'b0, norm[32:9]} + 25'(round_bit && (sticky || norm[9]));
+    expo      = value.expo;
+    round_bit = value.frac[8];
+    sticky    = |value.frac[7:0];
+    mant      = {1'b0, value.frac[32:9]} + 25'(round_bit && (sticky || value.frac[9]));
     if (mant[24]) begin
       mant = mant >> 1;
       expo = expo + 10'sd1;

@@ -29,7 +29,8 @@ module ty_attn_sm_exp
   localparam int unsigned SUM_AT = P_AT + FP_ADD_LAT;
   localparam int unsigned ACC_AT = SUM_AT + FP_ADD_LAT;
   localparam int unsigned CTL_DEPTH = ACC_AT;
-  localparam int unsigned FOLD_LAT = 1 + 2 * FP_ADD_LAT + FP_RECIP_LAT;
+  localparam int unsigned FOLD_LEVELS = 2;
+  localparam int unsigned FOLD_LAT = 1 + FOLD_LEVELS * FP_ADD_LAT + FP_RECIP_LAT;
   localparam int unsigned ROW_CNT_W = $clog2(PROB_DEPTH + 1);
   localparam int unsigned QRY_CNT_W = $clog2(SM_QUERIES + 1);
   localparam int unsigned PARTIALS = FP_ADD_LAT;
@@ -100,10 +101,12 @@ module ty_attn_sm_exp
   fp32_t [SM_LANES-1:0] neg_max_r;
   fp32_t [SM_LANES-1:0] arg;
   fp32_t [SM_LANES-1:0] prob;
-  fp32_t [SM_LANES-1:0] prob_ok;
 
   always_ff @(posedge i_clk) begin
-    e_r <= i_row.value;
+    // Give unused lanes an argument of -inf, so their exp is already 0
+    for (int l = 0; l < SM_LANES; l++) begin
+      e_r[l] <= ctl.lane_ok[l] ? i_row.value[l] : {1'b1, FP_INF[30:0]};
+    end
     for (int l = 0; l < SM_LANES; l++) begin
       neg_max_r[l] <= {~i_max.value[l%MAX_H][31], i_max.value[l%MAX_H][30:0]};
     end
@@ -122,8 +125,6 @@ module ty_attn_sm_exp
         .i_a  (arg[l]),
         .o_p  (prob[l])
     );
-
-    assign prob_ok[l] = ctl_r[P_AT-1].lane_ok[l] ? prob[l] : FP_ZERO;
   end
 
   // Rows of p for pass 4
@@ -132,7 +133,7 @@ module ty_attn_sm_exp
   always_comb begin
     row_out.last      = ctl_r[P_AT-1].last;
     row_out.key_valid = ctl_r[P_AT-1].key_valid;
-    row_out.value     = prob_ok;
+    row_out.value     = prob;
   end
 
   always_ff @(posedge i_clk) begin
@@ -167,16 +168,18 @@ module ty_attn_sm_exp
   );
 
   // Sum of each head in a fixed order: the two keys of a row, then rows
-  // r, r + 3, r + 6 and so on in three running sums, then the three
-  // partial sums of the last three rows, oldest first
+  // r, r + 4, r + 8 and so on in four running sums, then the pairs of the
+  // last four rows' partial sums, oldest pair first
   fp32_t [MAX_H-1:0] row_sum;
   fp32_t [MAX_H-1:0] run_in;
   fp32_t [MAX_H-1:0] run_sum;
-  fp32_t [MAX_H-1:0] run_sum_r     [  PARTIALS-1];
+  fp32_t [MAX_H-1:0] run_sum_r     [PARTIALS-1];
   fp32_t [MAX_H-1:0] fold_a_r;
   fp32_t [MAX_H-1:0] fold_b_r;
-  fp32_t [MAX_H-1:0] fold_c_r      [FP_ADD_LAT+1];
+  fp32_t [MAX_H-1:0] fold_c_r;
+  fp32_t [MAX_H-1:0] fold_d_r;
   fp32_t [MAX_H-1:0] fold_ab;
+  fp32_t [MAX_H-1:0] fold_cd;
   fp32_t [MAX_H-1:0] total;
   fp32_t [MAX_H-1:0] recip;
   // verilator lint_off UNUSEDSIGNAL
@@ -199,8 +202,8 @@ module ty_attn_sm_exp
   for (genvar h = 0; h < MAX_H; h++) begin : g_head
     ty_fp_add u_row (
         .i_clk(i_clk),
-        .i_a  (prob_ok[h]),
-        .i_b  (prob_ok[MAX_H+h]),
+        .i_a  (prob[h]),
+        .i_b  (prob[MAX_H+h]),
         .o_s  (row_sum[h])
     );
 
@@ -218,10 +221,17 @@ module ty_attn_sm_exp
         .o_s  (fold_ab[h])
     );
 
-    ty_fp_add u_fold_c (
+    ty_fp_add u_fold_cd (
+        .i_clk(i_clk),
+        .i_a  (fold_c_r[h]),
+        .i_b  (fold_d_r[h]),
+        .o_s  (fold_cd[h])
+    );
+
+    ty_fp_add u_fold (
         .i_clk(i_clk),
         .i_a  (fold_ab[h]),
-        .i_b  (fold_c_r[FP_ADD_LAT][h]),
+        .i_b  (fold_cd[h]),
         .o_s  (total[h])
     );
 
@@ -232,13 +242,15 @@ module ty_attn_sm_exp
     );
   end
 
+  // Take the four partial sums as the last row leaves the running adder.
+  // Sums of rows the query does not have are zero.
   always_ff @(posedge i_clk) begin
     run_sum_r[0] <= run_sum;
     for (int i = 1; i < PARTIALS - 1; i++) run_sum_r[i] <= run_sum_r[i-1];
-    fold_a_r    <= (end_ctl.rows >= ROWS_W'(3)) ? run_sum_r[1] : '0;
-    fold_b_r    <= (end_ctl.rows >= ROWS_W'(2)) ? run_sum_r[0] : '0;
-    fold_c_r[0] <= run_sum;
-    for (int i = 1; i <= FP_ADD_LAT; i++) fold_c_r[i] <= fold_c_r[i-1];
+    fold_a_r <= (end_ctl.rows >= ROWS_W'(4)) ? run_sum_r[2] : '0;
+    fold_b_r <= (end_ctl.rows >= ROWS_W'(3)) ? run_sum_r[1] : '0;
+    fold_c_r <= (end_ctl.rows >= ROWS_W'(2)) ? run_sum_r[0] : '0;
+    fold_d_r <= run_sum;
   end
 
   // Query tail through the folds and the reciprocal
@@ -318,6 +330,9 @@ module ty_attn_sm_exp
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     rows_used_r <= ROW_CNT_W'(PROB_DEPTH));
+  // The fold takes exactly four running sums
+  a_four_partials :
+  assert property (@(posedge i_clk) PARTIALS == 4);
 `endif
 
 endmodule

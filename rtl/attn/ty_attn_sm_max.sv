@@ -111,11 +111,20 @@ module ty_attn_sm_max
   fp32_t [SM_LANES-1:0] scaled;
   fp32_t [SM_LANES-1:0] e;
 
+  // Copy the head scales per lane, so each multiplier operand drives few
+  // loads. The scales are fixed for a job, and its first logits arrive many
+  // cycles after the start that loads them.
+  fp32_t [SM_LANES-1:0] scale_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < SM_LANES; l++) scale_r[l] <= i_scale[l%MAX_H];
+  end
+
   for (genvar l = 0; l < SM_LANES; l++) begin : g_scale
     ty_fp_mul u_mul (
         .i_clk(i_clk),
         .i_a  (diff_fp_r[l]),
-        .i_b  (i_scale[l%MAX_H]),
+        .i_b  (scale_r[l]),
         .o_p  (scaled[l])
     );
   end
@@ -205,7 +214,7 @@ module ty_attn_sm_max
     for (int h = 0; h < MAX_H; h++) begin
       logic second;
       second = ctl_r[E_AT-1].lane_ok[MAX_H+h] &&
-          (!ctl_r[E_AT-1].lane_ok[h] || fp_order(e[MAX_H+h]) > fp_order(e[h]));
+          (!ctl_r[E_AT-1].lane_ok[h] || fp_greater(e[MAX_H+h], e[h]));
       best_ok_r[h]  <= ctl_r[E_AT-1].lane_ok[h] || ctl_r[E_AT-1].lane_ok[MAX_H+h];
       best_key_r[h] <= fp_order(second ? e[MAX_H+h] : e[h]);
     end
@@ -300,12 +309,25 @@ module ty_attn_sm_max
   );
 
 `ifndef SYNTHESIS
+  // The lane copies of the scales have settled before a row reaches a multiplier
+  fp32_t [SM_LANES-1:0] scale_now;
+
+  always_comb begin
+    for (int l = 0; l < SM_LANES; l++) scale_now[l] = i_scale[l%MAX_H];
+  end
+
+  a_scale_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    valid_r[1] |-> scale_r == scale_now);
   a_max_non_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tail_valid && tail.last |-> max_signs_ok);
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     rows_used_r <= ROW_CNT_W'(EXPO_DEPTH));
+  // The scaled difference and the bias difference meet at the last adder
+  a_equal_latency :
+  assert property (@(posedge i_clk) FP_MUL_LAT == FP_ADD_LAT);
 `endif
 
 endmodule

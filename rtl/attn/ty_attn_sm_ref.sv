@@ -137,11 +137,20 @@ module ty_attn_sm_ref
   fp32_t [SM_LANES-1:0] z;
   fp32_t [SM_LANES-1:0] z_bias;
 
+  // Copy the head scales per lane, so each multiplier operand drives few
+  // loads. The scales are fixed for a job, and its first logits arrive many
+  // cycles after the start that loads them.
+  fp32_t [SM_LANES-1:0] scale_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < SM_LANES; l++) scale_r[l] <= i_scale[l%MAX_H];
+  end
+
   for (genvar l = 0; l < SM_LANES; l++) begin : g_scale
     ty_fp_mul u_mul (
         .i_clk(i_clk),
         .i_a  (logit_fp_r[l]),
-        .i_b  (i_scale[l%MAX_H]),
+        .i_b  (scale_r[l]),
         .o_p  (scaled[l])
     );
   end
@@ -186,7 +195,7 @@ module ty_attn_sm_ref
     for (int h = 0; h < MAX_H; h++) begin
       logic second;
       second = ctl_r[Z_AT-1].lane_ok[MAX_H+h] &&
-          (!ctl_r[Z_AT-1].lane_ok[h] || fp_order(z[MAX_H+h]) > fp_order(z[h]));
+          (!ctl_r[Z_AT-1].lane_ok[h] || fp_greater(z[MAX_H+h], z[h]));
       best_ok_r[h]    <= ctl_r[Z_AT-1].lane_ok[h] || ctl_r[Z_AT-1].lane_ok[MAX_H+h];
       best_key_r[h]   <= fp_order(second ? z[MAX_H+h] : z[h]);
       best_logit_r[h] <= second ? logit_r[Z_AT-1][MAX_H+h] : logit_r[Z_AT-1][h];
@@ -271,6 +280,16 @@ module ty_attn_sm_ref
   );
 
 `ifndef SYNTHESIS
+  // The lane copies of the scales have settled before a row reaches a multiplier
+  fp32_t [SM_LANES-1:0] scale_now;
+
+  always_comb begin
+    for (int l = 0; l < SM_LANES; l++) scale_now[l] = i_scale[l%MAX_H];
+  end
+
+  a_scale_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    valid_r[1] |-> scale_r == scale_now);
   a_ref_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ref_used_r <= REF_W'(SM_QUERIES));

@@ -25,8 +25,8 @@ module ty_attn_sm_weight
     output logic       o_wsum_valid,
     output sm_wsum_t   o_wsum,
     input  logic       i_wsum_pop,
-    output logic       o_done,
-    output query_idx_t o_done_qidx
+    output logic       o_start,
+    output query_idx_t o_start_qidx
 );
 
   localparam int unsigned W_AT = 4;
@@ -37,6 +37,12 @@ module ty_attn_sm_weight
   // p R 2^16 is the mantissa product times 2^(ep + er - 284)
   localparam logic [SHIFT_W-1:0] SHIFT_BASE = 9'd284;
   localparam logic [SHIFT_W-1:0] SHIFT_ZERO = 9'd49;
+  // Partial products of 12 by 8 bits keep the fan-out of each operand bit low
+  localparam int unsigned COL_W = 12;
+  localparam int unsigned ROW_W = 8;
+  localparam int unsigned MUL_COLS = 2;
+  localparam int unsigned MUL_ROWS = 3;
+  localparam int unsigned PART_W = COL_W + ROW_W;
 
   typedef struct packed {
     logic                first;
@@ -96,10 +102,9 @@ module ty_attn_sm_weight
   end
 
   // Stage 2: mantissa partial products and the shift
-  logic [SM_LANES-1:0][       35:0] part_high_r;
-  logic [SM_LANES-1:0][       35:0] part_low_r;
-  logic [SM_LANES-1:0][SHIFT_W-1:0] shift_r;
-  logic [SM_LANES-1:0]              zero_r;
+  logic [SM_LANES-1:0][MUL_ROWS-1:0][MUL_COLS-1:0][PART_W-1:0] part_r;
+  logic [SM_LANES-1:0][ SHIFT_W-1:0]                           shift_r;
+  logic [SM_LANES-1:0]                                         zero_r;
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < SM_LANES; l++) begin
@@ -107,10 +112,13 @@ module ty_attn_sm_weight
       logic [23:0] man_r;
       man_p = {1'b1, prob_r[l][22:0]};
       man_r = {1'b1, recip_r[l][22:0]};
-      part_high_r[l] <= man_p * man_r[23:12];
-      part_low_r[l]  <= man_p * man_r[11:0];
-      shift_r[l]     <= SHIFT_BASE - SHIFT_W'(prob_r[l][30:23]) - SHIFT_W'(recip_r[l][30:23]);
-      zero_r[l]      <= (prob_r[l][30:23] == '0) || !ctl_r[0].lane_ok[l];
+      for (int j = 0; j < MUL_ROWS; j++) begin
+        for (int i = 0; i < MUL_COLS; i++) begin
+          part_r[l][j][i] <= man_p[COL_W*i+:COL_W] * man_r[ROW_W*j+:ROW_W];
+        end
+      end
+      shift_r[l] <= SHIFT_BASE - SHIFT_W'(prob_r[l][30:23]) - SHIFT_W'(recip_r[l][30:23]);
+      zero_r[l]  <= (prob_r[l][30:23] == '0) || !ctl_r[0].lane_ok[l];
     end
   end
 
@@ -121,7 +129,14 @@ module ty_attn_sm_weight
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < SM_LANES; l++) begin
-      prod_r[l] <= {part_high_r[l], 12'b0} + PROD_W'(part_low_r[l]);
+      logic [PROD_W-1:0] product;
+      product = '0;
+      for (int j = 0; j < MUL_ROWS; j++) begin
+        for (int i = 0; i < MUL_COLS; i++) begin
+          product = product + (PROD_W'(part_r[l][j][i]) << (COL_W * i + ROW_W * j));
+        end
+      end
+      prod_r[l] <= product;
     end
     shift_2r <= shift_r;
     zero_2r  <= zero_r;
@@ -239,8 +254,10 @@ module ty_attn_sm_weight
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign o_done      = tail_valid && tail.last;
-  assign o_done_qidx = tail.qidx;
+  // Announce a query as its first row issues, so its values can be fetched
+  // while the weights are formed
+  assign o_start      = issue && first_r;
+  assign o_start_qidx = i_recip.qidx;
 
 `ifndef SYNTHESIS
   a_row_room :

@@ -26,8 +26,8 @@ module ty_attn_softmax
     output logic       o_wsum_valid,
     output sm_wsum_t   o_wsum,
     input  logic       i_wsum_pop,
-    output logic       o_done,
-    output query_idx_t o_done_qidx
+    output logic       o_start,
+    output query_idx_t o_start_qidx
 );
 
   // Groups wait here for pass 1
@@ -160,8 +160,8 @@ module ty_attn_softmax
       .o_wsum_valid (o_wsum_valid),
       .o_wsum       (o_wsum),
       .i_wsum_pop   (i_wsum_pop),
-      .o_done       (o_done),
-      .o_done_qidx  (o_done_qidx)
+      .o_start      (o_start),
+      .o_start_qidx (o_start_qidx)
   );
 
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// FP32 add, three stages
+// FP32 add, four stages
 
 module ty_fp_add
   import ty_pta_pkg::*;
@@ -11,36 +11,50 @@ module ty_fp_add
 );
 
   // Three guard bits below the mantissa, the last one sticky
+  localparam int unsigned MAN_W = 24;
   localparam int unsigned EXT_W = 27;
   localparam int unsigned LZC_W = $clog2(EXT_W + 1);
+  localparam int unsigned SHIFT_W = $clog2(EXT_W + 1);
 
-  // Stage 1: order by magnitude, align the smaller operand
-  logic              swap;
-  fp32_t             larger;
-  fp32_t             smaller;
-  logic  [      7:0] exp_larger;
-  logic  [      7:0] exp_smaller;
-  logic  [      7:0] shift;
-  logic  [EXT_W-1:0] man_larger;
-  logic  [EXT_W-1:0] man_smaller;
-  logic  [EXT_W-1:0] aligned;
-  logic              special;
-  fp32_t             special_value;
+  // Stage 1: order by magnitude, exponent difference, coarse alignment
+  logic                swap;
+  fp32_t               larger;
+  fp32_t               smaller;
+  logic  [        7:0] exp_a;
+  logic  [        7:0] exp_b;
+  logic  [        7:0] diff_ab;
+  logic  [        7:0] diff_ba;
+  logic  [SHIFT_W-1:0] shift_ab;
+  logic  [SHIFT_W-1:0] shift_ba;
+  logic  [  EXT_W-1:0] coarse_a;
+  logic  [  EXT_W-1:0] coarse_b;
+  logic  [SHIFT_W-1:0] tail_a;
+  logic  [SHIFT_W-1:0] tail_b;
+  logic                special;
+  fp32_t               special_value;
 
   always_comb begin
-    swap        = (i_b[30:0] > i_a[30:0]);
-    larger      = swap ? i_b : i_a;
-    smaller     = swap ? i_a : i_b;
-    exp_larger  = (larger[30:23] == '0) ? 8'd1 : larger[30:23];
-    exp_smaller = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
-    shift       = exp_larger - exp_smaller;
-    man_larger  = {(larger[30:23] != '0), larger[22:0], 3'b000};
-    man_smaller = {(smaller[30:23] != '0), smaller[22:0], 3'b000};
-    if (shift >= 8'(EXT_W)) begin
-      aligned = EXT_W'(man_smaller != '0);
-    end else begin
-      aligned    = man_smaller >> shift;
-      aligned[0] = aligned[0] | ((man_smaller & ~({EXT_W{1'b1}} << shift)) != '0);
+    swap    = (i_b[30:0] > i_a[30:0]);
+    larger  = swap ? i_b : i_a;
+    smaller = swap ? i_a : i_b;
+    exp_a   = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
+    exp_b   = (i_b[30:23] == '0) ? 8'd1 : i_b[30:23];
+    diff_ab = exp_a - exp_b;
+    diff_ba = exp_b - exp_a;
+    shift_ab = (diff_ab >= 8'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(diff_ab);
+    shift_ba = (diff_ba >= 8'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(diff_ba);
+
+    // Align each operand in steps of eight, as if it were the smaller one,
+    // beside the compare. Stage 2 then shifts by at most seven.
+    coarse_a = {(i_a[30:23] != '0), i_a[22:0], 3'b000} >> {shift_ba[SHIFT_W-1:3], 3'b000};
+    coarse_b = {(i_b[30:23] != '0), i_b[22:0], 3'b000} >> {shift_ab[SHIFT_W-1:3], 3'b000};
+
+    // Position of the lowest one of each extended mantissa, EXT_W when zero
+    tail_a  = SHIFT_W'(EXT_W);
+    tail_b  = SHIFT_W'(EXT_W);
+    for (int i = MAN_W - 1; i >= 0; i--) begin
+      if ((i == MAN_W - 1) ? (i_a[30:23] != '0) : i_a[i]) tail_a = SHIFT_W'(i + EXT_W - MAN_W);
+      if ((i == MAN_W - 1) ? (i_b[30:23] != '0) : i_b[i]) tail_b = SHIFT_W'(i + EXT_W - MAN_W);
     end
 
     // Infinities and NaNs
@@ -51,93 +65,126 @@ module ty_fp_add
       special_value = FP_QNAN;
   end
 
-  logic              sign_1r;
-  logic  [      7:0] exp_1r;
-  logic  [EXT_W-1:0] man_larger_1r;
-  logic  [EXT_W-1:0] aligned_1r;
-  logic              subtract_1r;
-  logic              both_neg_1r;
-  logic              special_1r;
-  fp32_t             special_value_1r;
+  logic                sign_1r;
+  logic  [        7:0] exp_1r;
+  logic  [  MAN_W-1:0] man_larger_1r;
+  logic  [  EXT_W-1:0] coarse_1r;
+  logic  [SHIFT_W-1:0] shift_1r;
+  logic  [SHIFT_W-1:0] tail_1r;
+  logic                subtract_1r;
+  logic                both_neg_1r;
+  logic                special_1r;
+  fp32_t               special_value_1r;
 
   always_ff @(posedge i_clk) begin
     sign_1r          <= larger[31];
-    exp_1r           <= exp_larger;
-    man_larger_1r    <= man_larger;
-    aligned_1r       <= aligned;
+    exp_1r           <= swap ? exp_b : exp_a;
+    man_larger_1r    <= {(larger[30:23] != '0), larger[22:0]};
+    coarse_1r        <= swap ? coarse_a : coarse_b;
+    shift_1r         <= swap ? shift_ba : shift_ab;
+    tail_1r          <= swap ? tail_a : tail_b;
     subtract_1r      <= larger[31] ^ smaller[31];
     both_neg_1r      <= larger[31] && smaller[31];
     special_1r       <= special;
     special_value_1r <= special_value;
   end
 
-  // Stage 2: add and count leading zeros
+  // Stage 2: align the smaller operand and add. The sticky bit compares the
+  // shift with the lowest one found in stage 1, which keeps the shift
+  // amount off a mask and lowers its fan-out.
+  logic [EXT_W-1:0] aligned;
   logic [  EXT_W:0] sum;
-  logic [LZC_W-1:0] lead_zeros;
 
   always_comb begin
-    sum = subtract_1r ? {1'b0, man_larger_1r} - {1'b0, aligned_1r}
-        : {1'b0, man_larger_1r} + {1'b0, aligned_1r};
-    lead_zeros = LZC_W'(EXT_W);
-    for (int i = 0; i < EXT_W; i++) begin
-      if (sum[i]) lead_zeros = LZC_W'(EXT_W - 1 - i);
-    end
+    aligned = coarse_1r >> shift_1r[2:0];
+    aligned[0] = aligned[0] | (shift_1r > tail_1r);
+    sum = subtract_1r ? {1'b0, man_larger_1r, 3'b000} - {1'b0, aligned}
+        : {1'b0, man_larger_1r, 3'b000} + {1'b0, aligned};
   end
 
-  logic              sign_2r;
-  logic  [      7:0] exp_2r;
-  logic  [  EXT_W:0] sum_2r;
-  logic  [LZC_W-1:0] lead_zeros_2r;
-  logic              both_neg_2r;
-  logic              special_2r;
-  fp32_t             special_value_2r;
+  logic            sign_2r;
+  logic  [    7:0] exp_2r;
+  logic  [EXT_W:0] sum_2r;
+  logic            both_neg_2r;
+  logic            special_2r;
+  fp32_t           special_value_2r;
 
   always_ff @(posedge i_clk) begin
     sign_2r          <= sign_1r;
     exp_2r           <= exp_1r;
     sum_2r           <= sum;
-    lead_zeros_2r    <= lead_zeros;
     both_neg_2r      <= both_neg_1r;
     special_2r       <= special_1r;
     special_value_2r <= special_value_1r;
   end
 
-  // Stage 3: normalize and round to nearest even
-  logic        [EXT_W:0] norm;
-  logic signed [    9:0] expo;
-  logic        [    7:0] left;
-  logic        [   24:0] mant;
-  logic                  round_bit;
-  logic                  sticky;
-  fp32_t                 result;
+  // Stage 3: count leading zeros and normalize
+  logic        [LZC_W-1:0] lead_zeros;
+  logic        [      7:0] limit;
+  logic        [      7:0] left;
+  logic        [EXT_W-1:0] norm;
+  logic signed [      9:0] expo;
 
   always_comb begin
-    expo = $signed({2'b00, exp_2r});
-    norm = sum_2r;
-    left = '0;
+    lead_zeros = LZC_W'(EXT_W);
+    for (int i = 0; i < EXT_W; i++) begin
+      if (sum_2r[i]) lead_zeros = LZC_W'(EXT_W - 1 - i);
+    end
+    expo  = $signed({2'b00, exp_2r});
+    limit = exp_2r - 8'd1;
+    left  = '0;
     if (sum_2r[EXT_W]) begin
-      norm = {1'b0, sum_2r[EXT_W:2], |sum_2r[1:0]};
+      norm = {sum_2r[EXT_W:2], |sum_2r[1:0]};
       expo = expo + 10'sd1;
     end else begin
       // Stop at the subnormal range, whose exponent field is 0
-      left = (8'(lead_zeros_2r) < exp_2r - 8'd1) ? 8'(lead_zeros_2r) : exp_2r - 8'd1;
-      norm = sum_2r << left;
+      left = (8'(lead_zeros) < limit) ? 8'(lead_zeros) : limit;
+      norm = sum_2r[EXT_W-1:0] << left;
       expo = expo - $signed({2'b00, left});
       if (!norm[EXT_W-1]) expo = 10'sd0;
     end
-    round_bit = norm[2];
-    sticky    = |norm[1:0];
-    mant      = {1'b0, norm[EXT_W-1:3]} + 25'(round_bit && (sticky || norm[3]));
+  end
+
+  logic                    sign_3r;
+  logic        [EXT_W-1:0] norm_3r;
+  logic signed [      9:0] expo_3r;
+  logic                    zero_3r;
+  logic                    both_neg_3r;
+  logic                    special_3r;
+  fp32_t                   special_value_3r;
+
+  always_ff @(posedge i_clk) begin
+    sign_3r          <= sign_2r;
+    norm_3r          <= norm;
+    expo_3r          <= expo;
+    zero_3r          <= (sum_2r == '0);
+    both_neg_3r      <= both_neg_2r;
+    special_3r       <= special_2r;
+    special_value_3r <= special_value_2r;
+  end
+
+  // Stage 4: round to nearest even
+  logic signed [ 9:0] expo_out;
+  logic        [24:0] mant;
+  logic               round_bit;
+  logic               sticky;
+  fp32_t              result;
+
+  always_comb begin
+    expo_out  = expo_3r;
+    round_bit = norm_3r[2];
+    sticky    = |norm_3r[1:0];
+    mant      = {1'b0, norm_3r[EXT_W-1:3]} + 25'(round_bit && (sticky || norm_3r[3]));
     if (mant[24]) begin
-      mant = mant >> 1;
-      expo = expo + 10'sd1;
-    end else if (expo == 10'sd0 && mant[23]) begin
-      expo = 10'sd1;
+      mant     = mant >> 1;
+      expo_out = expo_out + 10'sd1;
+    end else if (expo_out == 10'sd0 && mant[23]) begin
+      expo_out = 10'sd1;
     end
-    if (special_2r) result = special_value_2r;
-    else if (sum_2r == '0) result = {both_neg_2r, 31'b0};
-    else if (expo >= 10'sd255) result = {sign_2r, 8'hff, 23'b0};
-    else result = {sign_2r, expo[7:0], mant[22:0]};
+    if (special_3r) result = special_value_3r;
+    else if (zero_3r) result = {both_neg_3r, 31'b0};
+    else if (expo_out >= 10'sd255) result = {sign_3r, 8'hff, 23'b0};
+    else result = {sign_3r, expo_out[7:0], mant[22:0]};
   end
 
   always_ff @(posedge i_clk) begin

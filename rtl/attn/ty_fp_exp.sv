@@ -13,10 +13,28 @@ module ty_fp_exp
     output fp32_t o_p
 );
 
-  // log2(e) in Q1.34 and ln(2) in Q0.32
-  localparam logic [34:0] LOG2E = 35'h5c551d94b;
-  localparam logic [31:0] LN2 = 32'hb17217f8;
+  // log2(e) in Q1.34, in two parts of 18 and 17 bits
+  localparam int unsigned Y_ROW_W = 18;
+  localparam int unsigned Y_COL_W = 13;
+  localparam int unsigned Y_ROWS = 2;
+  localparam int unsigned Y_COLS = 3;
+  localparam int unsigned Y_PART_W = Y_COL_W + Y_ROW_W;
+  localparam logic [Y_ROW_W-1:0] LOG2E_PART[Y_ROWS] = '{18'h1d94b, 18'h17154};
   localparam int unsigned FIX_W = 39;
+  localparam int unsigned Y_FULL_W = 74;
+  localparam int unsigned Y_CUT = 28;
+  localparam int unsigned Y_SUM_W = Y_FULL_W - Y_CUT;
+
+  // Coarse times u, in parts of 13 by 9 bits
+  localparam int unsigned CU_COL_W = 13;
+  localparam int unsigned CU_ROW_W = 9;
+  localparam int unsigned CU_COLS = 2;
+  localparam int unsigned CU_ROWS = 3;
+  localparam int unsigned CU_PART_W = CU_COL_W + CU_ROW_W;
+  localparam int unsigned CU_SHIFT = 25;
+  localparam int unsigned FRAC_FULL_W = 33 + CU_SHIFT;
+  localparam int unsigned CU_CUT = 22;
+  localparam int unsigned FRAC_SUM_W = FRAC_FULL_W - CU_CUT;
 
   // Fixed point magnitude, Q7.32
   logic [FIX_W-1:0] fixed;
@@ -47,152 +65,178 @@ module ty_fp_exp
     nan_r   <= (i_a[30:23] == '1) && (i_a[22:0] != '0);
   end
 
-  // Stage 2: y = |a| log2(e), partial products
-  logic [53:0] part_high_r;
-  logic [54:0] part_low_r;
-  logic        flush_2r;
-  logic        nan_2r;
+  // Stage 2: y = |a| log2(e), partial products of 13 by 18 bits
+  logic [Y_ROWS-1:0][Y_COLS-1:0][Y_PART_W-1:0] y_part_r;
+  logic                                        flush_2r;
+  logic                                        nan_2r;
 
   always_ff @(posedge i_clk) begin
-    part_high_r <= fixed_r[FIX_W-1:20] * LOG2E;
-    part_low_r  <= fixed_r[19:0] * LOG2E;
-    flush_2r    <= flush_r;
-    nan_2r      <= nan_r;
+    for (int j = 0; j < Y_ROWS; j++) begin
+      for (int i = 0; i < Y_COLS; i++) begin
+        y_part_r[j][i] <= Y_PART_W'(fixed_r[Y_COL_W*i+:Y_COL_W] * LOG2E_PART[j]);
+      end
+    end
+    flush_2r <= flush_r;
+    nan_2r   <= nan_r;
   end
 
-  // Stage 3: y in Q8.32
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the bits of y in Q8.32 are kept
-  logic [74:0] y_full;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [39:0] y_r;
-  logic        flush_3r;
-  logic        nan_3r;
+  // Stage 3: y in Q8.32. Each partial product is cut below 2^-38 to
+  // shorten the sum, which moves y by under 2^-35.
+  logic [Y_SUM_W-1:0] y_sum;
+  logic [       39:0] y_r;
+  logic               flush_3r;
+  logic               nan_3r;
 
-  assign y_full = {part_high_r, 20'b0} + 75'(part_low_r);
+  always_comb begin
+    y_sum = '0;
+    for (int j = 0; j < Y_ROWS; j++) begin
+      for (int i = 0; i < Y_COLS; i++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        // Bits below the cut are dropped
+        logic [Y_FULL_W-1:0] term;
+        // verilator lint_on UNUSEDSIGNAL
+        term  = Y_FULL_W'(y_part_r[j][i]) << (Y_COL_W * i + Y_ROW_W * j);
+        y_sum = y_sum + term[Y_FULL_W-1:Y_CUT];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    y_r      <= y_full[73:34];
+    y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
     flush_3r <= flush_2r;
     nan_3r   <= nan_2r;
   end
 
-  // Stage 4: tables and the linear term of the remainder
+  // Stage 4: tables, 2^-y = 2^-whole coarse (1 - u) with u = delta + r slope
   logic [32:0] coarse_r;
-  logic [32:0] fine_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // The low product bits are below the precision kept
-  logic [49:0] lin_r;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [24:0] delta_r;
+  logic [23:0] slope_r;
+  logic [17:0] rest_r;
   logic [ 7:0] whole_r;
   logic        flush_4r;
   logic        nan_4r;
 
   always_ff @(posedge i_clk) begin
     coarse_r <= EXP_COARSE[y_r[31:25]];
-    fine_r   <= EXP_FINE[y_r[24:18]];
-    lin_r    <= y_r[17:0] * LN2;
+    delta_r  <= EXP_DELTA[y_r[24:18]];
+    slope_r  <= EXP_SLOPE[y_r[24:18]];
+    rest_r   <= y_r[17:0];
     whole_r  <= y_r[39:32];
     flush_4r <= flush_3r;
     nan_4r   <= nan_3r;
   end
 
-  // Stage 5: coarse times fine, partial products
-  logic [49:0] table_high_r;
-  logic [48:0] table_low_r;
-  logic [25:0] lin_keep_r;
+  // Stage 5: linear term of the remainder, partial products
+  logic [32:0] linear_high_r;
+  logic [32:0] linear_low_r;
+  logic [32:0] coarse_5r;
+  logic [24:0] delta_5r;
   logic [ 7:0] whole_5r;
   logic        flush_5r;
   logic        nan_5r;
 
   always_ff @(posedge i_clk) begin
-    table_high_r <= coarse_r * fine_r[32:16];
-    table_low_r  <= coarse_r * fine_r[15:0];
-    lin_keep_r   <= lin_r[49:24];
-    whole_5r     <= whole_r;
-    flush_5r     <= flush_4r;
-    nan_5r       <= nan_4r;
+    linear_high_r <= rest_r[17:9] * slope_r;
+    linear_low_r  <= rest_r[8:0] * slope_r;
+    coarse_5r     <= coarse_r;
+    delta_5r      <= delta_r;
+    whole_5r      <= whole_r;
+    flush_5r      <= flush_4r;
+    nan_5r        <= nan_4r;
   end
 
-  // Stage 6: product in Q1.32
+  // Stage 6: u in Q0.32
   // verilator lint_off UNUSEDSIGNAL
-  // Only the product in Q1.32 is kept
-  logic [65:0] table_full;
+  // Only the linear term in Q0.32 is kept
+  logic [41:0] linear_sum;
   // verilator lint_on UNUSEDSIGNAL
-  logic [32:0] table_r;
-  logic [25:0] lin_6r;
+  logic [24:0] u_r;
+  logic [32:0] coarse_6r;
   logic [ 7:0] whole_6r;
   logic        flush_6r;
   logic        nan_6r;
 
-  assign table_full = {table_high_r, 16'b0} + 66'(table_low_r);
+  assign linear_sum = {linear_high_r, 9'b0} + 42'(linear_low_r);
 
   always_ff @(posedge i_clk) begin
-    table_r  <= table_full[64:32];
-    lin_6r   <= lin_keep_r;
-    whole_6r <= whole_5r;
-    flush_6r <= flush_5r;
-    nan_6r   <= nan_5r;
+    u_r       <= delta_5r + 25'(linear_sum[41:24]);
+    coarse_6r <= coarse_5r;
+    whole_6r  <= whole_5r;
+    flush_6r  <= flush_5r;
+    nan_6r    <= nan_5r;
   end
 
-  // Stage 7: correction partial products, 2^-r is about 1 - r ln2
-  logic [45:0] corr_high_r;
-  logic [45:0] corr_low_r;
-  logic [32:0] table_7r;
-  logic [ 7:0] whole_7r;
-  logic        flush_7r;
-  logic        nan_7r;
+  // Stage 7: coarse u, partial products of 13 by 9 bits on the top 26
+  // bits of coarse
+  logic [CU_ROWS*CU_ROW_W-1:0]                             u_wide;
+  logic [         CU_ROWS-1:0][CU_COLS-1:0][CU_PART_W-1:0] cu_part_r;
+  logic [                32:0]                             coarse_7r;
+  logic [                 7:0]                             whole_7r;
+  logic                                                    flush_7r;
+  logic                                                    nan_7r;
+
+  assign u_wide = (CU_ROWS * CU_ROW_W)'(u_r);
 
   always_ff @(posedge i_clk) begin
-    corr_high_r <= table_r[32:16] * {3'b000, lin_6r};
-    corr_low_r  <= table_r[15:0] * {4'b0000, lin_6r};
-    table_7r    <= table_r;
-    whole_7r    <= whole_6r;
-    flush_7r    <= flush_6r;
-    nan_7r      <= nan_6r;
+    for (int j = 0; j < CU_ROWS; j++) begin
+      for (int i = 0; i < CU_COLS; i++) begin
+        cu_part_r[j][i] <= CU_PART_W'(coarse_6r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
+      end
+    end
+    coarse_7r <= coarse_6r;
+    whole_7r  <= whole_6r;
+    flush_7r  <= flush_6r;
+    nan_7r    <= nan_6r;
   end
 
-  // Stage 8: sum the correction
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the correction in Q1.32 is kept
-  logic [61:0] corr_full;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [21:0] corr_r;
-  logic [32:0] table_8r;
-  logic [ 7:0] whole_8r;
-  logic        flush_8r;
-  logic        nan_8r;
+  // Stage 8: fraction = coarse - coarse u, in Q1.32. Each partial product
+  // is cut below 2^-35 to shorten the sum, which moves the fraction by
+  // under 2^-32.
+  logic [FRAC_SUM_W-1:0] frac_full;
+  logic [          32:0] frac_r;
+  logic [           7:0] whole_8r;
+  logic                  flush_8r;
+  logic                  nan_8r;
 
-  assign corr_full = {corr_high_r, 16'b0} + 62'(corr_low_r);
+  always_comb begin
+    frac_full = FRAC_SUM_W'(coarse_7r) << (CU_SHIFT - CU_CUT);
+    for (int j = 0; j < CU_ROWS; j++) begin
+      for (int i = 0; i < CU_COLS; i++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        // Bits below the cut are dropped
+        logic [FRAC_FULL_W-1:0] term;
+        // verilator lint_on UNUSEDSIGNAL
+        term      = FRAC_FULL_W'(cu_part_r[j][i]) << (CU_COL_W * i + CU_ROW_W * j);
+        frac_full = frac_full - term[FRAC_FULL_W-1:CU_CUT];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    corr_r   <= corr_full[61:40];
-    table_8r <= table_7r;
+    frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
     whole_8r <= whole_7r;
     flush_8r <= flush_7r;
     nan_8r   <= nan_7r;
   end
 
-  // Stage 9: apply the correction
-  logic [32:0] frac_r;
-  logic [ 7:0] whole_9r;
-  logic        flush_9r;
-  logic        nan_9r;
+  // Stage 9: normalize, scale by 2^-whole
+  fp_norm_t norm_r;
+  logic     flush_9r;
+  logic     nan_9r;
 
   always_ff @(posedge i_clk) begin
-    frac_r   <= table_8r - 33'(corr_r);
-    whole_9r <= whole_8r;
+    norm_r   <= fp_norm_q32(frac_r, -$signed({2'b00, whole_8r}));
     flush_9r <= flush_8r;
     nan_9r   <= nan_8r;
   end
 
-  // Stage 10: round, scale by 2^-whole
+  // Stage 10: round
   fp32_t result;
 
   always_comb begin
     if (nan_9r) result = FP_QNAN;
     else if (flush_9r) result = FP_ZERO;
-    else result = fp_round_q32(frac_r, -$signed({2'b00, whole_9r}));
+    else result = fp_round_norm(norm_r);
   end
 
   always_ff @(posedge i_clk) begin

@@ -21,6 +21,18 @@ module ty_fp_recip
 
   recip_case_e kind;
 
+  // Products are built from parts of at most 13 by 9 bits
+  localparam int unsigned MY_COL_W = 12;
+  localparam int unsigned MY_ROW_W = 9;
+  localparam int unsigned MY_COLS = 2;
+  localparam int unsigned MY_ROWS = 2;
+  localparam int unsigned MY_PART_W = MY_COL_W + MY_ROW_W;
+  localparam int unsigned QY_COL_W = 13;
+  localparam int unsigned QY_ROW_W = 9;
+  localparam int unsigned QY_COLS = 2;
+  localparam int unsigned QY_ROWS = 2;
+  localparam int unsigned QY_PART_W = QY_COL_W + QY_ROW_W + 1;
+
   always_comb begin
     if (i_x[30:23] == '0) kind = RC_INF;
     else if (i_x[30:23] == '1) kind = (i_x[22:0] == '0) ? RC_ZERO : RC_NAN;
@@ -42,138 +54,179 @@ module ty_fp_recip
     kind_r <= kind;
   end
 
-  // Stage 2: m y0
-  logic        [40:0] my_r;
-  logic        [16:0] seed_2r;
-  logic        [ 7:0] exp_2r;
-  logic               sign_2r;
-  recip_case_e        kind_2r;
+  // Stage 2: m y0, partial products of 12 by 9 bits
+  logic [MY_ROWS*MY_ROW_W-1:0] seed_wide;
+
+  assign seed_wide = (MY_ROWS * MY_ROW_W)'(seed_r);
+
+  logic        [MY_ROWS-1:0][MY_COLS-1:0][MY_PART_W-1:0] my_part_r;
+  logic        [       16:0]                             seed_2r;
+  logic        [        7:0]                             exp_2r;
+  logic                                                  sign_2r;
+  recip_case_e                                           kind_2r;
 
   always_ff @(posedge i_clk) begin
-    my_r    <= 41'(man_r) * 41'(seed_r);
+    for (int j = 0; j < MY_ROWS; j++) begin
+      for (int i = 0; i < MY_COLS; i++) begin
+        my_part_r[j][i] <= MY_PART_W'(man_r[MY_COL_W*i+:MY_COL_W] * seed_wide[MY_ROW_W*j+:MY_ROW_W]);
+      end
+    end
     seed_2r <= seed_r;
     exp_2r  <= exp_r;
     sign_2r <= sign_r;
     kind_2r <= kind_r;
   end
 
-  // Stage 3: error term d = 1 - m y0, units 2^-39
-  logic signed [41:0] err_r;
-  logic        [16:0] seed_e;
-  logic        [ 7:0] exp_e;
-  logic               sign_e;
-  recip_case_e        kind_e;
-
-  always_ff @(posedge i_clk) begin
-    err_r  <= $signed(42'(1) <<< 39) - $signed({1'b0, my_r});
-    seed_e <= seed_2r;
-    exp_e  <= exp_2r;
-    sign_e <= sign_2r;
-    kind_e <= kind_2r;
-  end
-
-  // Stage 4: square of the error term, partial products
-  logic signed [31:0] err_short;
-  logic signed [47:0] square_high_r;
-  logic signed [47:0] square_low_r;
-  logic signed [41:0] err_3r;
+  // Stage 3: error term d = 1 - m y0, in Q0.32
+  // verilator lint_off UNUSEDSIGNAL
+  // The low bits of d are below the precision kept
+  logic signed [42:0] err_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [25:0] err_r;
   logic        [16:0] seed_3r;
   logic        [ 7:0] exp_3r;
   logic               sign_3r;
   recip_case_e        kind_3r;
 
-  assign err_short = err_r[31:0];
-
-  always_ff @(posedge i_clk) begin
-    square_high_r <= 48'(err_short) * 48'($signed(err_short[31:16]));
-    square_low_r  <= 48'(err_short) * 48'($signed({1'b0, err_short[15:0]}));
-    err_3r        <= err_r;
-    seed_3r       <= seed_e;
-    exp_3r        <= exp_e;
-    sign_3r       <= sign_e;
-    kind_3r       <= kind_e;
+  always_comb begin
+    err_full = $signed(43'(1) <<< 39);
+    for (int j = 0; j < MY_ROWS; j++) begin
+      for (int i = 0; i < MY_COLS; i++) begin
+        err_full = err_full - $signed(43'(my_part_r[j][i]) << (MY_COL_W * i + MY_ROW_W * j));
+      end
+    end
   end
 
-  // Stage 5: sum the square
-  logic signed [63:0] square_full;
-  logic signed [24:0] square_r;
-  logic signed [41:0] err_4r;
-  logic        [16:0] seed_s;
-  logic        [ 7:0] exp_s;
-  logic               sign_s;
-  recip_case_e        kind_s;
-
-  assign square_full = (64'(square_high_r) <<< 16) + 64'(square_low_r);
-
   always_ff @(posedge i_clk) begin
-    square_r <= 25'(square_full >>> 39);
-    err_4r   <= err_3r;
-    seed_s   <= seed_3r;
-    exp_s    <= exp_3r;
-    sign_s   <= sign_3r;
-    kind_s   <= kind_3r;
+    err_r   <= err_full[32:7];
+    seed_3r <= seed_2r;
+    exp_3r  <= exp_2r;
+    sign_3r <= sign_2r;
+    kind_3r <= kind_2r;
   end
 
-  // Stage 6: q = 1 + d + d^2, since 1/m = y0 / (1 - d)
-  logic        [41:0] q_r;
+  // Stage 4: d^2 from the top of d, partial products
+  logic signed [17:0] err_top;
+  logic signed [26:0] square_high_r;
+  logic signed [27:0] square_low_r;
+  logic signed [25:0] err_4r;
   logic        [16:0] seed_4r;
   logic        [ 7:0] exp_4r;
   logic               sign_4r;
   recip_case_e        kind_4r;
 
+  assign err_top = err_r[24:7];
+
   always_ff @(posedge i_clk) begin
-    q_r     <= 42'((42'(1) << 39) + err_4r + 42'(square_r));
-    seed_4r <= seed_s;
-    exp_4r  <= exp_s;
-    sign_4r <= sign_s;
-    kind_4r <= kind_s;
+    square_high_r <= 27'(err_top) * 27'($signed(err_top[17:9]));
+    square_low_r  <= 28'(err_top) * 28'($signed({1'b0, err_top[8:0]}));
+    err_4r        <= err_r;
+    seed_4r       <= seed_3r;
+    exp_4r        <= exp_3r;
+    sign_4r       <= sign_3r;
+    kind_4r       <= kind_3r;
   end
 
-  // Stage 7: y0 q, partial products
-  logic        [50:0] prod_high_r;
-  logic        [49:0] prod_low_r;
+  // Stage 5: e = d + d^2, since 1/m = y0 / (1 - d)
+  // verilator lint_off UNUSEDSIGNAL
+  // Only d^2 in Q0.32 is kept
+  logic signed [36:0] square_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [25:0] sum_r;
+  logic        [16:0] seed_5r;
   logic        [ 7:0] exp_5r;
   logic               sign_5r;
   recip_case_e        kind_5r;
 
+  assign square_full = (37'(square_high_r) <<< 9) + 37'(square_low_r);
+
   always_ff @(posedge i_clk) begin
-    prod_high_r <= q_r * seed_4r[16:8];
-    prod_low_r  <= q_r * seed_4r[7:0];
-    exp_5r      <= exp_4r;
-    sign_5r     <= sign_4r;
-    kind_5r     <= kind_4r;
+    sum_r   <= err_4r + 26'(square_full >>> 18);
+    seed_5r <= seed_4r;
+    exp_5r  <= exp_4r;
+    sign_5r <= sign_4r;
+    kind_5r <= kind_4r;
   end
 
-  // Stage 8: 1/m in Q1.32
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the quotient in Q1.32 is kept
-  logic        [58:0] prod_full;
-  // verilator lint_on UNUSEDSIGNAL
-  logic        [32:0] frac_r;
-  logic        [ 7:0] exp_6r;
-  logic               sign_6r;
-  recip_case_e        kind_6r;
+  // Stage 6: y0 e, partial products of 13 by 9 bits, the upper half of e
+  // signed
+  logic [QY_ROWS*QY_ROW_W-1:0] seed_wide_5r;
 
-  assign prod_full = {prod_high_r, 8'b0} + 59'(prod_low_r);
+  assign seed_wide_5r = (QY_ROWS * QY_ROW_W)'(seed_5r);
+
+  logic        [QY_ROWS-1:0][QY_COLS-1:0][QY_PART_W-1:0] prod_part_r;
+  logic        [       16:0]                             seed_6r;
+  logic        [        7:0]                             exp_6r;
+  logic                                                  sign_6r;
+  recip_case_e                                           kind_6r;
 
   always_ff @(posedge i_clk) begin
-    frac_r  <= prod_full[55:23];
+    for (int j = 0; j < QY_ROWS; j++) begin
+      prod_part_r[j][0] <= QY_PART_W'($signed(
+          {1'b0, sum_r[QY_COL_W-1:0]}
+      )) * QY_PART_W'($signed(
+          {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
+      ));
+      prod_part_r[j][1] <= QY_PART_W'($signed(
+          sum_r[2*QY_COL_W-1:QY_COL_W]
+      )) * QY_PART_W'($signed(
+          {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
+      ));
+    end
+    seed_6r <= seed_5r;
     exp_6r  <= exp_5r;
     sign_6r <= sign_5r;
     kind_6r <= kind_5r;
+  end
+
+  // Stage 7: 1/m = y0 + y0 e, in Q1.32
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the quotient in Q1.32 is kept
+  logic signed [49:0] quot_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [32:0] frac_r;
+  logic        [ 7:0] exp_7r;
+  logic               sign_7r;
+  recip_case_e        kind_7r;
+
+  always_comb begin
+    quot_full = $signed({1'b0, seed_6r, 32'b0});
+    for (int j = 0; j < QY_ROWS; j++) begin
+      for (int i = 0; i < QY_COLS; i++) begin
+        quot_full = quot_full + (50'($signed(prod_part_r[j][i])) <<< (QY_COL_W * i + QY_ROW_W * j));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    frac_r  <= quot_full[48:16];
+    exp_7r  <= exp_6r;
+    sign_7r <= sign_6r;
+    kind_7r <= kind_6r;
+  end
+
+  // Stage 8: normalize
+  fp_norm_t    norm_r;
+  logic        sign_8r;
+  recip_case_e kind_8r;
+
+  always_ff @(posedge i_clk) begin
+    norm_r  <= fp_norm_q32(frac_r, 10'sd127 - $signed({2'b00, exp_7r}));
+    sign_8r <= sign_7r;
+    kind_8r <= kind_7r;
   end
 
   // Stage 9: round
   fp32_t result;
 
   always_comb begin
-    case (kind_6r)
-      RC_INF:  result = {sign_6r, FP_INF[30:0]};
-      RC_ZERO: result = {sign_6r, 31'b0};
+    case (kind_8r)
+      RC_INF:  result = {sign_8r, FP_INF[30:0]};
+      RC_ZERO: result = {sign_8r, 31'b0};
       RC_NAN:  result = FP_QNAN;
       default: begin
-        result     = fp_round_q32(frac_r, 10'sd127 - $signed({2'b00, exp_6r}));
-        result[31] = sign_6r;
+        result     = fp_round_norm(norm_r);
+        result[31] = sign_8r;
       end
     endcase
   end

@@ -3,9 +3,9 @@
 module tb_fp;
   import tb_fp32_pkg::*;
 
-  localparam int unsigned EXP_LATENCY = 10;
-  localparam int unsigned RECIP_LATENCY = 9;
-  localparam int unsigned ARITH_LATENCY = 3;
+  localparam int unsigned EXP_LATENCY = ty_attn_pkg::FP_EXP_LAT;
+  localparam int unsigned RECIP_LATENCY = ty_attn_pkg::FP_RECIP_LAT;
+  localparam int unsigned ARITH_LATENCY = ty_attn_pkg::FP_ADD_LAT;
   localparam real LIMIT_ULP = 2.0;
   localparam real FLUSH_EDGE = 1.1754943508222875e-38;
 
@@ -267,6 +267,9 @@ module tb_fp;
     logic               exp_live  [  EXP_LATENCY];
     logic               recip_live[RECIP_LATENCY];
     int unsigned        cycles;
+    // Sums and products share one operand pipe
+    if (ty_attn_pkg::FP_MUL_LAT != ARITH_LATENCY)
+      $error("tb_fp: add and multiply latencies differ");
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("stride=%d", stride));
     build_exp_args();
