@@ -62,6 +62,7 @@ module ty_kvc_group
   group_t                            group_cur_r;
   list_row_idx_t                     row_wr_r;
   logic          [  LIST_USED_W-1:0] rows_used_r;
+  logic          [  LIST_USED_W-1:0] freed_rows_r;
 
   // Queries in flight
   query_ent_t                        query_r       [QUERIES];
@@ -221,6 +222,7 @@ module ty_kvc_group
       group_cur_r   <= '0;
       row_wr_r      <= '0;
       rows_used_r   <= '0;
+      freed_rows_r  <= '0;
       query_wr_r    <= '0;
       query_walk_r  <= '0;
       query_ret_r   <= '0;
@@ -242,8 +244,10 @@ module ty_kvc_group
         release_r[group_rel_r] <= 1'b0;
       end
       group_count_r <= group_count_r + GROUP_CNT_W'(new_group) - GROUP_CNT_W'(group_free);
-      rows_used_r   <= rows_used_r + (new_group ? LIST_USED_W'(new_rows) : '0)
-                     - (group_free ? LIST_USED_W'(rel_rows) : '0);
+      // Return a freed group's rows one cycle late, which only delays a new group by a cycle,
+      // to keep the page-count lookup out of the three-way sum
+      freed_rows_r  <= group_free ? LIST_USED_W'(rel_rows) : '0;
+      rows_used_r   <= rows_used_r + (new_group ? LIST_USED_W'(new_rows) : '0) - freed_rows_r;
       if (accept) query_wr_r <= query_wr_r + 1'b1;
       if (i_walk_pop) query_walk_r <= query_walk_r + 1'b1;
       if (i_done) query_ret_r <= query_ret_r + 1'b1;
