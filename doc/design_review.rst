@@ -68,8 +68,8 @@ First review
      - Timing failure
      - One compare level a stage. Pair and list operations alternate, so
        each list is touched every sixth cycle.
-     - Top-k unit testbench at k = 8, 16, 32. Unit synthesis at the slow
-       corner reaches -2.3 ps, a listed miss.
+     - Top-k unit testbench at k = 8, 16, 32. Synthesis of the whole design
+       at the slow corner meets the clock (make synth).
    * - DR-07
      - At 1.2 points a voxel every query is its own group, and 27 lookups at
        one a cycle take 22 cycles a query.

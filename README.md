@@ -71,10 +71,10 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Query rate at k = 16, C = 64 | 16 cycles a query | 15.49 | make test (target_rate) |
+| Query rate at k = 16, C = 64 | 16 cycles a query | 15.56 | make test (target_rate) |
 | Page fetches over distinct pages | at most 1.5 | 1.07 | make test (target_rate) |
-| MAC lanes busy at k = 32, C = 64 | at least 75 % | 80.9 % | make test (target_mac) |
-| Outputs within 1 BF16 ulp | at least 99.5 % | 99.60 % (k = 16), 99.57 % (k = 32) | make test (accuracy) |
+| MAC lanes busy at k = 32, C = 64 | at least 75 % | 81.5 % | make test (target_mac) |
+| Outputs within 1 BF16 ulp | at least 99.5 % | 99.60 % (k = 16), 99.58 % (k = 32) | make test (accuracy) |
 | Largest output error | 2 ulp | 43.5 ulp | make test (accuracy) |
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
@@ -83,20 +83,24 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 | Line and branch coverage of the RTL | 90 % | 99.5 % and 99.3 % | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 6 proved unbounded, 3 bounded at depth 9 to 11 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps | -529 ps | make synth |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more | +9.2 ps | make synth |
 
 ## Known issues
 
-- The selector takes 17.95 cycles for a 14-block query against 16.
+- The selector takes 17.95 cycles for a 14-block query against the
+  architecture's budget of 16. The query rate target is met all the same.
 - Near-zero outputs reach 43.5 BF16 ulp from the float64 reference. The
   spec-exact weight model shows the same error, because UQ0.16 weights carry
   a rounding error that float64 does not. The accuracy test stays in the
   suite as a known failure.
-- The whole design misses 384 MHz before layout by 529 ps, in the softmax's
-  exp and reciprocal units, the per-head scale multiply fed straight from the
-  job configuration, and the cache's release list.
-- The softmax queues hold about 72 kbit in flops. They pass synthesis only
-  with the memory limit raised, so make synth sets it.
+- The whole design meets 384 MHz before layout with only 9.2 ps to spare,
+  and it has not been laid out. Layout ran on ty_qry and its stream reader
+  only.
 - With random keys the model places about 11,450 voxels (70 % of the
   entries) before a build ends with TABLE_FULL.
-- Layout (make pnr) has run on ty_qry and its stream reader only.
+- The write-master and release-list proofs are bounded (depth 9 to 11), and
+  the read master has no formal harness.
+- No gate-level simulation has been run, and the hash table's 208 small
+  macros have not been through layout.
+- A capped and an uncapped query that share a partly used page (DR-05) have
+  no directed test of their own.
