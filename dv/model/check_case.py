@@ -9,6 +9,7 @@ import numpy as np
 from scipy.spatial import cKDTree
 
 from . import numerics as nx
+from . import scenes
 from . import ty_model as tm
 from .case import Plan, load_case
 from .memimage import Memory, pattern_beat
@@ -33,6 +34,7 @@ class Checker:
         self.results = {}
         self.sim_end = None
         self.dumps = {}
+        self.perf_printed = set()
 
     def line(self, ok, name, detail=""):
         print(f"{'PASS' if ok else 'FAIL'} {name}{': ' + detail if detail else ''}", flush=True)
@@ -410,6 +412,11 @@ class Checker:
         print(f"INFO {name}: {len(error)} outputs, {len(misses)} beyond 1 ulp, worst "
               f"{worst:.3f} ulp; the weight model itself has {int((model_error > 1).sum())} "
               f"beyond 1 ulp and worst {float(model_error.max()):.3f} ulp")
+
+        # Split the misses by whether the UQ0.16 weight model misses there too
+        own = int(np.sum((error > 1.0) & ~(model_error > 1.0)))
+        print(f"ACCURACY {name} within_1ulp {within:.4f} worst_ulp {worst:.3f} misses "
+              f"{len(misses)} where_model_within_1ulp {own}", flush=True)
         if self.plan.case.get("accuracy_target"):
             self.target(f"{name}_within_1ulp", within, ACCURACY_SHARE, "min")
             self.target(f"{name}_max_ulp", worst, ACCURACY_MAX_ULP, "max")
@@ -439,6 +446,11 @@ class Checker:
                 continue
             cycles = end - start
             limit, direction = TARGETS[kind]
+            if target.get("source") == "counters":
+                value = self.counter_target(job, kind)
+                if value is not None:
+                    self.target(f"{job.name}_{kind}", value, limit, direction)
+                continue
             if kind == "cycles_per_query":
                 value = cycles / max(job.count, 1)
             elif kind == "page_fetch_ratio":
@@ -454,6 +466,120 @@ class Checker:
                     continue
                 value = busy / max(cycles, 1)
             self.target(f"{job.name}_{kind}", value, limit, direction)
+
+    def counter_target(self, job, kind):
+        """A target figure from the performance counters alone, or None if one is missing."""
+        names = ("PERF_BUSY", "PERF_QUERIES", "PERF_PAGE_FETCH", "PERF_COORD_FETCH",
+                 "PERF_MAC_BUSY", "PERF_CAPPED", "PERF_INSERT_STALL")
+        counters = {name: self.stats.get(f"{job.name}_{name}") for name in names}
+        missing = [name for name, value in counters.items() if value is None]
+        if missing:
+            self.line(False, f"target {kind}", "STAT " + " ".join(missing) + " missing")
+            return None
+        if job.name not in self.perf_printed:
+            self.perf_printed.add(job.name)
+            print(f"PERF {job.name} " + " ".join(f"{name} {value}"
+                                                 for name, value in counters.items())
+                  + f" distinct_pages {len(job.pages_touched)}", flush=True)
+
+        # Every query of the job must be counted, or the rate means nothing
+        queries = counters["PERF_QUERIES"]
+        if queries != job.count:
+            self.line(False, f"target {kind}", f"PERF_QUERIES {queries}, job has {job.count}")
+            return None
+        busy = counters["PERF_BUSY"]
+        if kind == "cycles_per_query":
+            return busy / max(queries, 1)
+        if kind == "page_fetch_ratio":
+            return counters["PERF_PAGE_FETCH"] / max(len(job.pages_touched), 1)
+        return counters["PERF_MAC_BUSY"] / max(busy, 1)
+
+    # Scene statistics from the model
+
+    def check_scene(self):
+        checks = self.plan.case.get("scene_checks")
+        if not checks:
+            return
+        job = self.plan.jobs[checks["job"]]
+        build = job.build.model
+        job.compute()
+
+        # Points per voxel over the whole build
+        histogram = scenes.voxel_histogram(build.points[:build.count], build.edge)
+        total = sum(histogram.values())
+        text = " ".join(f"{int(n)}:{int(v)}" for n, v in sorted(histogram.items()))
+        full = histogram.get(tm.PAGE_POINTS, 0) / max(total, 1)
+        print(f"SCENE {job.name} points per voxel (count:voxels) {text}; {total} voxels, "
+              f"{full:.3f} hold exactly {tm.PAGE_POINTS}", flush=True)
+        most = max(histogram) if histogram else 0
+        limit = checks.get("max_per_voxel")
+        if limit is not None:
+            self.line(most <= limit, f"scene {job.name} voxels",
+                      f"largest voxel {most} points, limit {limit}")
+
+        # Candidates and full neighbor voxels of every query
+        candidates, complete = scenes.candidate_counts(build, job.queries)
+        edges = [0, 8, 16, 32, 64, 128, 216, 217, 257, 10 ** 6]
+        counts, _ = np.histogram(candidates, bins=edges)
+        labels = ["0-7", "8-15", "16-31", "32-63", "64-127", "128-215", "216", "217-256",
+                  "over 256"]
+        share = float(np.mean(candidates == 216)) if len(candidates) else 0.0
+        print(f"SCENE {job.name} candidates per query " + " ".join(
+            f"{label}:{int(n)}" for label, n in zip(labels, counts))
+            + f"; mean {float(np.mean(candidates)):.1f}, {share:.3f} with 216, "
+            f"{float(np.mean(complete == 27)):.3f} with 27 full voxels, "
+            f"{float(np.mean(candidates >= job.k)):.3f} with k={job.k} or more", flush=True)
+        voxels = tm.quantize(job.queries, build.edge)
+        groups = 1 + int(np.sum(np.any(voxels[1:] != voxels[:-1], axis=1))) if job.count else 0
+        print(f"SCENE {job.name} {job.count} queries in {groups} voxel groups, "
+              f"{job.count / max(groups, 1):.2f} a group", flush=True)
+        minimum = checks.get("full_share_min")
+        if minimum is not None:
+            self.line(share >= minimum, f"scene {job.name} dense",
+                      f"{share:.3f} of queries with 216 candidates, at least {minimum}")
+
+    def check_shared_page(self):
+        spec = self.plan.case.get("shared_page")
+        if not spec:
+            return
+        job = self.plan.jobs[spec["job"]]
+        job.compute()
+        build = job.build.model
+        voxels = tm.quantize(job.queries, build.edge)
+
+        # Count each page's points in every query's truncated candidate list
+        used = []
+        for voxel in map(tuple, voxels):
+            _, _, pages, _ = tm.gather_candidates(build, tuple(int(c) for c in voxel))
+            pages, counts = np.unique(pages, return_counts=True)
+            used.append(dict(zip(pages.tolist(), counts.tolist())))
+        own = (build.slot_point.reshape(-1, tm.PAGE_POINTS) >= 0).sum(axis=1)
+
+        # Find a capped query that uses part of a page, and a later uncapped one
+        # that selects a point past the part the capped one uses
+        pairs = []
+        for first, capped in enumerate(job.expected):
+            if not capped.capped:
+                continue
+            for page, count in used[first].items():
+                if count >= own[page]:
+                    continue
+                for second in range(first + 1, job.count):
+                    query = job.expected[second]
+                    if query.capped or used[second].get(page) != own[page]:
+                        continue
+                    slots = build.slots[query.selected]
+                    late = int(np.sum((slots // tm.PAGE_POINTS == page)
+                                      & (slots % tm.PAGE_POINTS >= count)))
+                    if late:
+                        pairs.append((first, second, page, count, int(own[page]), late))
+        detail = "no capped and uncapped pair shares a partly used page"
+        if pairs:
+            first, second, page, count, points, late = pairs[0]
+            detail = (f"query {first} capped uses {count} of the {points} points of page "
+                      f"{page}, query {second} uncapped selects {late} points past them; "
+                      f"{len(pairs)} such pairs, {len(job.pages_touched)} distinct pages")
+        self.line(bool(pairs), f"scene {job.name} shared page", detail)
 
     # Writes after an error status
 
@@ -490,6 +616,8 @@ class Checker:
             else:
                 self.check_attn(job, execution)
         self.check_snapshots()
+        self.check_scene()
+        self.check_shared_page()
         self.check_targets()
         for key in sorted(self.results):
             if key in ("cycles", "rd_beats", "wr_beats", "rd_error_beats", "wr_error_bursts"):

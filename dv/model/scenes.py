@@ -64,6 +64,24 @@ def cluster(rng, points=3000, count=4, spread=40.0, extent=1500):
     return _clip(cloud)
 
 
+def dense(rng, count=2, side=7, edge=5, density=20, gap=4, layout=1, core=False, points=None):
+    """Cubes of voxels holding about `density` points each, before thinning."""
+    size = 1 << edge
+    place = np.random.default_rng(layout)
+    span = side - 2 if core else side
+    if points is None:
+        points = density * span ** 3 * count
+    per_cube = -(-points // count)
+    out = []
+    for number in range(count):
+        # Place cubes apart along x, so no voxel neighbors two cubes
+        corner = np.array([number * (side + gap), 0, 0]) + place.integers(-64, 64, 3)
+        low = (corner + (1 if core else 0)) * size
+        out.append(low + np.floor(rng.uniform(0, span * size, size=(per_cube, 3))))
+    cloud = np.concatenate(out)[:points]
+    return np.clip(cloud, -32768, LIMIT).astype(np.int32)
+
+
 def uniform(rng, points=3000, low=-32768, high=32767):
     return rng.integers(low, high + 1, size=(points, 3)).astype(np.int32)
 
@@ -87,6 +105,31 @@ def thin(points, edge, most):
         if seen[voxel] <= most:
             keep.append(index)
     return points[keep]
+
+
+def voxel_histogram(points, edge):
+    """Number of voxels holding each count of points."""
+    _, counts = np.unique(tm.quantize(points, edge), axis=0, return_counts=True)
+    return dict(zip(*np.unique(counts, return_counts=True)))
+
+
+def candidate_counts(build, queries):
+    """Candidates of every query before the 256 cap, and full neighbor voxels."""
+    voxels = tm.quantize(queries, build.edge)
+    candidates = []
+    full = []
+    for voxel in map(tuple, voxels):
+        total = 0
+        complete = 0
+        for dx, dy, dz in tm.OFFSETS:
+            entry = build.table.find((int(voxel[0]) + dx, int(voxel[1]) + dy,
+                                      int(voxel[2]) + dz))
+            if entry is not None:
+                total += entry["count"]
+                complete += entry["count"] == tm.PAGE_POINTS
+        candidates.append(total)
+        full.append(complete)
+    return np.array(candidates), np.array(full)
 
 
 def collide(rng, count, bank=0, row_key=(5, 9, 3)):
@@ -118,6 +161,29 @@ def dense_voxel(rng, size=40, edge=4, neighbors=8, neighbor_size=30):
     return np.concatenate(out).astype(np.int32)
 
 
+def shared_page(rng, edge=4, origin=(100, -21, 10), queries=False):
+    """A capped voxel group whose 256th candidate falls inside a 7-point page.
+
+    The centre voxel and the neighbors before offset 7 hold 253 points, so a
+    query there keeps 3 of the 7 points at offset 7. A query two voxels away
+    in x sees only that page and needs all 7 of its points.
+    """
+    side = 1 << edge
+    centre = np.array(origin)
+    far = centre + np.array([-2, 1, -1])
+    if queries:
+        # Capped queries first, then the ones beside the shared page
+        inside = centre * side + rng.integers(0, side, size=(3, 3))
+        beside = far * side + np.array([side - 4, 0, 0]) + rng.integers(0, 4, size=(2, 3))
+        return np.concatenate([inside, beside]).astype(np.int32)
+    sizes = {0: 40, 1: 45, 2: 45, 3: 45, 5: 45, 6: 33, 7: 7}
+    out = []
+    for number, size in sizes.items():
+        base = (centre + np.array(tm.OFFSETS[number])) * side
+        out.append(base + rng.integers(0, side, size=(size, 3)))
+    return np.concatenate(out).astype(np.int32)
+
+
 def equal_distances(rng, centres=6, shell=5, edge=4):
     """Points on integer shells around centres, so many distances tie."""
     out = []
@@ -140,8 +206,8 @@ def isolated(rng, points=200, lonely=6):
 
 GENERATORS = {
     "sweep": sweep, "ground": ground, "boxes": boxes, "cluster": cluster,
-    "uniform": uniform, "limits": limits, "dense_voxel": dense_voxel,
-    "equal_distances": equal_distances, "isolated": isolated,
+    "dense": dense, "uniform": uniform, "limits": limits, "dense_voxel": dense_voxel,
+    "equal_distances": equal_distances, "shared_page": shared_page, "isolated": isolated,
 }
 
 
