@@ -414,7 +414,13 @@ class Checker:
               f"beyond 1 ulp and worst {float(model_error.max()):.3f} ulp")
 
         # Split the misses by whether the UQ0.16 weight model misses there too
-        own = int(np.sum((error > 1.0) & ~(model_error > 1.0)))
+        alone = np.flatnonzero((error > 1.0) & ~(model_error > 1.0))
+        own = len(alone)
+        for i in alone:
+            j, c = where[i]
+            print(f"INFO {name} query {j} channel {c} misses where the weight model does not: "
+                  f"reference {reference[i]:.9g} model {model[i]:.9g} ({model_error[i]:.3f} ulp) "
+                  f"got {got[i]:.9g} ({error[i]:.3f} ulp)")
         print(f"ACCURACY {name} within_1ulp {within:.4f} worst_ulp {worst:.3f} misses "
               f"{len(misses)} where_model_within_1ulp {own}", flush=True)
         if self.plan.case.get("accuracy_target"):
@@ -533,6 +539,16 @@ class Checker:
         groups = 1 + int(np.sum(np.any(voxels[1:] != voxels[:-1], axis=1))) if job.count else 0
         print(f"SCENE {job.name} {job.count} queries in {groups} voxel groups, "
               f"{job.count / max(groups, 1):.2f} a group", flush=True)
+
+        # Read beats if every distinct page were fetched once, the least any design can read
+        points = (build.slot_point.reshape(-1, tm.PAGE_POINTS) >= 0).sum(axis=1)
+        pages = points[sorted(job.pages_touched)]
+        page_beats = int(np.sum(4 * pages + np.where(pages > 4, 2, 1)))
+        query_beats = -(-8 * job.count // 32) + 2 * job.count
+        floor = (page_beats + query_beats) / max(job.count, 1)
+        if self.plan.case.get("targets"):
+            print(f"SCENE {job.name} read floor {floor:.2f} beats a query ({page_beats} page "
+                  f"and {query_beats} query beats), one beat a cycle", flush=True)
         minimum = checks.get("full_share_min")
         if minimum is not None:
             self.line(share >= minimum, f"scene {job.name} dense",
