@@ -96,7 +96,84 @@ Test plan
      - attn_no_bias (BIAS_EN = 0), attn_no_radius (RADIUS_EN = 0),
        attn_minimal (both 0)
    * - Targets
-     - target_rate, target_mac, accuracy
+     - target_rate (lidar sweep) and target_rate_sweep, target_rate_ground,
+       target_rate_boxes, target_rate_cluster, target_rate_sparse for the
+       query rate and page fetches at k = 16. target_mac (ground plane) and
+       target_mac_sweep, target_mac_ground, target_mac_boxes,
+       target_mac_cluster for MAC lane use at k = 32. accuracy (boxes) and
+       accuracy_sweep, accuracy_ground, accuracy_boxes, accuracy_cluster for
+       the share of outputs within 1 ulp
+   * - Capped and uncapped queries on one page (DR-05)
+     - attn_shared_page (slow, out-of-order reads), attn_shared_page_fast
+
+Target measurements
+-------------------
+
+Each target test builds one scene, clears the performance counters and runs
+one attention job, then reads the counters over the register port. The
+figures are taken from them and from the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Computed as
+   * - Cycles a query
+     - ``PERF_BUSY / PERF_QUERIES``, with ``PERF_QUERIES`` equal to the
+       job's query count. target_rate and target_mac use the host's cycle
+       marks around the job instead
+   * - Page fetches a distinct page
+     - ``PERF_PAGE_FETCH`` over the pages that the model's candidate lists
+       touch
+   * - MAC lane use
+     - ``PERF_MAC_BUSY / PERF_BUSY``
+
+Every scene is thinned to at most 8 points a voxel, and its queries are
+sorted by Morton code. The checker prints from the model, never from the
+design, the histogram of points per voxel, the histogram of candidates per
+query, the share of queries with 216 candidates, the number of voxel groups,
+and a read floor. The read floor is the number of read beats a query that the
+job needs when every distinct page is fetched exactly once, at four beats a
+point plus its coordinate beats, and the query and Q row beats. Because the
+master reads one beat a cycle, a workload whose floor is above 16 cannot meet
+the rate target.
+
+.. list-table:: Target scenes
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Scene
+     - Contents
+     - Queries
+   * - sweep
+     - 24 lidar rings of 3,000 points, edge exponent 6
+     - every point (rate), 1,500 (MAC)
+   * - ground
+     - 3,000 points on 800 x 800 units, edge exponent 5
+     - every point (rate), 1,500 (MAC)
+   * - boxes
+     - faces of six boxes, 3,000 points, edge exponent 6
+     - every point (rate), 1,500 (MAC)
+   * - cluster
+     - two cubes of 8 x 8 x 8 voxels filled at about 20 points a voxel and
+       thinned, so every voxel holds 8 points, edge exponent 5
+     - 3,456 points in the interior voxels, which see 27 full voxels
+   * - sparse
+     - ground plane of 5,000 points on 1,000 x 1,000 units
+     - 1,200, one for every four points
+
+A scene check fails the test when a voxel holds more than 8 points, or when
+fewer than 90 % of the cluster queries have 216 candidates. The accuracy
+tests print the share of outputs within 1 BF16 ulp of the float64 reference,
+the largest error, and how many of the misses the spec-exact weight model
+does not share.
+
+attn_shared_page builds a 40-point voxel whose neighbors before offset 7 bring
+its candidates to 253, and a 7-point voxel at offset 7. The first queries, in
+the 40-point voxel, keep 3 points of that page. The later queries sit two
+voxels away in x, see only that page and select all 7 of its points. The
+checker confirms this pairing from the model before it compares the records.
 
 Cover points
 ------------
