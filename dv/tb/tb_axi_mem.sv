@@ -118,6 +118,8 @@ module tb_axi_mem #(
   logic [ID_W-1:0]   bid_r;
   logic [1:0]        bresp_r;
   int unsigned       b_pos;
+  int unsigned       hold_seen;
+  int unsigned       hold_left;
 
   // Gate every valid and ready with reset. Ready is still drawn during reset,
   // so that it can be high in the first cycle after reset.
@@ -180,6 +182,9 @@ module tb_axi_mem #(
       aw_q.delete();
       w_q.delete();
       b_q.delete();
+      tb_pkg::hold_armed = 1'b0;
+      hold_seen = 0;
+      hold_left = 0;
       awready_r <= !tb_pkg::chance(wr_rng, aw_bp);
       wready_r <= !tb_pkg::chance(wr_rng, w_bp);
       bvalid_r <= 1'b0;
@@ -242,8 +247,21 @@ module tb_axi_mem #(
         end
       end
 
-      awready_r <= !tb_pkg::chance(wr_rng, aw_bp);
-      wready_r <= !tb_pkg::chance(wr_rng, w_bp);
+      // Start a hold once enough bursts of the chosen ID have been taken
+      if (tb_pkg::hold_armed && i_awvalid && o_awready && i_awid == ID_W'(tb_pkg::hold_id)) begin
+        hold_seen++;
+      end
+      if (tb_pkg::hold_armed && hold_seen >= tb_pkg::hold_after) begin
+        tb_pkg::hold_armed = 1'b0;
+        hold_seen = 0;
+        hold_left = tb_pkg::hold_cycles;
+        $display("%s", $sformatf("MEM hold aw %0d w %0d for %0d cycles from cycle %0d",
+                                 tb_pkg::hold_aw, tb_pkg::hold_w, hold_left, tb_pkg::cycle));
+      end
+
+      awready_r <= !tb_pkg::chance(wr_rng, aw_bp) && !(hold_left != 0 && tb_pkg::hold_aw);
+      wready_r <= !tb_pkg::chance(wr_rng, w_bp) && !(hold_left != 0 && tb_pkg::hold_w);
+      if (hold_left != 0) hold_left--;
     end
   end
 

@@ -3,7 +3,8 @@
 // verilator coverage_off
 module tb_axil_host #(
   parameter int unsigned ADDR_W = 12,
-  parameter int unsigned DATA_W = 32
+  parameter int unsigned DATA_W = 32,
+  parameter int unsigned MEM_ADDR_W = 40
 ) (
   input  logic                i_clk,
   output logic                o_rst_n,
@@ -28,7 +29,17 @@ module tb_axil_host #(
   input  logic [DATA_W-1:0]   i_rdata,
   input  logic [1:0]          i_rresp,
 
-  input  logic                i_irq
+  input  logic                i_irq,
+
+  // Reset trigger
+  output logic [1:0]          o_watch_kind,
+  output logic [MEM_ADDR_W-1:0] o_watch_address,
+  output int unsigned         o_watch_threshold,
+  output int unsigned         o_watch_after,
+  input  logic                i_watch_fire,
+  input  int unsigned         i_watch_fills,
+  input  int unsigned         i_watch_records,
+  input  int unsigned         i_watch_stall
 );
 
   localparam int unsigned RESPONSE_TIMEOUT = 4096;
@@ -53,6 +64,10 @@ module tb_axil_host #(
     o_araddr = '0;
     o_arprot = '0;
     o_rready = 1'b0;
+    o_watch_kind = '0;
+    o_watch_address = '0;
+    o_watch_threshold = 0;
+    o_watch_after = 0;
   end
 
   function automatic string resp_name(logic [1:0] resp);
@@ -68,6 +83,15 @@ module tb_axil_host #(
     longint unsigned value;
     void'(tb_pkg::parse_num(text, value));
     return value;
+  endfunction
+
+  function automatic logic [1:0] watch_kind(string name);
+    case (name)
+      "fills":        return 2'd1;
+      "write_stall":  return 2'd2;
+      "status_write": return 2'd3;
+      default:        return 2'd0;
+    endcase
   endfunction
 
   // Check one script line: known command, word count and number ranges
@@ -94,6 +118,9 @@ module tb_axil_host #(
       "mem_load":   begin args = 1; text_word = 1; end
       "mem_error":  begin args = 3; text_word = 3; end
       "reset":      args = 1;
+      "reset_on":   begin args = 5; text_word = 1; end
+      "rw_first":   begin args = 5; addr_word = 1; data_first = 2; data_last = 2; end
+      "mem_hold":   begin args = 4; text_word = 1; end
       "dump":       begin args = 3; text_word = 3; end
       "mark":       begin args = 1; text_word = 1; end
       "stat":       begin args = 2; text_word = 1; addr_word = 2; end
@@ -118,6 +145,18 @@ module tb_axil_host #(
       return $sformatf("bad error kind '%s'", words[3]);
     end
     if (words[0] == "reset" && num(words[1]) == 0) return "reset needs at least one cycle";
+    if (words[0] == "reset_on" && watch_kind(words[1]) == 0) begin
+      return $sformatf("unknown reset condition '%s'", words[1]);
+    end
+    if (words[0] == "reset_on" && num(words[4]) == 0) return "reset needs at least one cycle";
+    if (words[0] == "rw_first" && (num(words[3]) >= (64'd1 << ADDR_W)
+                                   || num(words[4]) >> DATA_W != 0
+                                   || num(words[5]) >> DATA_W != 0)) begin
+      return "rw_first read address or value out of range";
+    end
+    if (words[0] == "mem_hold" && words[1] != "w" && words[1] != "aw" && words[1] != "both") begin
+      return $sformatf("bad hold channels '%s'", words[1]);
+    end
     if (words[0] == "wait_irq" && num(words[1]) > 1) return "interrupt level is 0 or 1";
     return "";
   endfunction
@@ -257,6 +296,95 @@ module tb_axil_host #(
     just_reset = 1'b1;
   endtask
 
+  // Wait for a condition at the memory port, then reset in the cycle it holds.
+  // Reset is driven at the falling edge, so that it is already low in that
+  // cycle and the block samples it at the next rising edge.
+  task automatic reset_on(string kind, longint unsigned argument, int unsigned after,
+                          int unsigned cycles, longint unsigned limit);
+    longint unsigned start;
+    start = tb_pkg::cycle;
+    o_watch_kind <= watch_kind(kind);
+    o_watch_address <= MEM_ADDR_W'(argument);
+    o_watch_threshold <= int'(argument);
+    o_watch_after <= after;
+    forever begin
+      @(negedge i_clk);
+      if (i_watch_fire) break;
+      if (tb_pkg::cycle - start > limit) begin
+        tb_pkg::fail($sformatf("reset_on %s: condition not reached in %0d cycles", kind, limit));
+        return;
+      end
+    end
+    tb_pkg::log_line($sformatf("RESET %s cycle %0d fills %0d records %0d stall %0d", kind,
+                               tb_pkg::cycle, i_watch_fills, i_watch_records, i_watch_stall));
+    o_watch_kind <= '0;
+    apply_reset(cycles);
+  endtask
+
+  // A register write and a read presented together in the first cycle after
+  // reset. The write must be taken in that cycle and the read after it.
+  task automatic write_and_read(logic [ADDR_W-1:0] waddr, logic [DATA_W-1:0] wdata,
+                                logic [ADDR_W-1:0] raddr, string where,
+                                output logic [1:0] wresp, output logic [DATA_W-1:0] rdata,
+                                output logic [1:0] rresp);
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    bit b_done;
+    bit r_done;
+    int unsigned waited;
+    if (!just_reset) tb_pkg::fail($sformatf("%s: not in the first cycle after reset", where));
+    o_awaddr <= waddr;
+    o_awprot <= '0;
+    o_wdata <= wdata;
+    o_wstrb <= '1;
+    o_araddr <= raddr;
+    o_arprot <= '0;
+    o_awvalid <= 1'b1;
+    o_wvalid <= 1'b1;
+    o_arvalid <= 1'b1;
+    o_bready <= 1'b1;
+    o_rready <= 1'b1;
+    {aw_done, w_done, ar_done, b_done, r_done} = '0;
+    waited = 0;
+    while (!(b_done && r_done)) begin
+      @(posedge i_clk);
+      waited++;
+      if (waited == 1 && !(o_awvalid && i_awready && o_wvalid && i_wready)) begin
+        tb_pkg::fail($sformatf("%s: write not taken in the first cycle after reset", where));
+      end
+      if (o_arvalid && i_arready) begin
+        if (!(aw_done && w_done)) tb_pkg::fail($sformatf("%s: read taken before the write", where));
+        ar_done = 1'b1;
+        o_arvalid <= 1'b0;
+      end
+      if (o_awvalid && i_awready) begin
+        aw_done = 1'b1;
+        o_awvalid <= 1'b0;
+      end
+      if (o_wvalid && i_wready) begin
+        w_done = 1'b1;
+        o_wvalid <= 1'b0;
+      end
+      if (o_bready && i_bvalid) begin
+        b_done = 1'b1;
+        wresp = i_bresp;
+        o_bready <= 1'b0;
+      end
+      if (o_rready && i_rvalid) begin
+        r_done = 1'b1;
+        rdata = i_rdata;
+        rresp = i_rresp;
+        o_rready <= 1'b0;
+      end
+      if (waited > RESPONSE_TIMEOUT) begin
+        tb_pkg::fail($sformatf("%s: no response after %0d cycles", where, waited));
+        break;
+      end
+    end
+    just_reset = 1'b0;
+  endtask
+
   task automatic run_command(string words[$], int line_no);
     logic [DATA_W-1:0] data;
     logic [1:0] resp;
@@ -347,6 +475,36 @@ module tb_axil_host #(
         void'(tb_pkg::set_error(num(words[1]), num(words[2]), words[3]));
       end
       "reset": apply_reset(int'(num(words[1])));
+      "reset_on": reset_on(words[1], num(words[2]), int'(num(words[3])), int'(num(words[4])),
+                           num(words[5]));
+      "rw_first": begin
+        logic [DATA_W-1:0] rdata;
+        logic [1:0] rresp;
+        logic [DATA_W-1:0] expect_value;
+        logic [DATA_W-1:0] mask;
+        expect_value = DATA_W'(num(words[4]));
+        mask = DATA_W'(num(words[5]));
+        write_and_read(ADDR_W'(num(words[1])), DATA_W'(num(words[2])), ADDR_W'(num(words[3])),
+                       where, resp, rdata, rresp);
+        if (resp !== 2'b00) begin
+          tb_pkg::fail($sformatf("%s: write response %s", where, resp_name(resp)));
+        end
+        if (rresp !== 2'b00) begin
+          tb_pkg::fail($sformatf("%s: read response %s", where, resp_name(rresp)));
+        end
+        if ((rdata & mask) !== (expect_value & mask)) begin
+          tb_pkg::fail($sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h", where,
+                                 rdata, expect_value, mask));
+        end
+      end
+      "mem_hold": begin
+        tb_pkg::hold_aw = words[1] != "w";
+        tb_pkg::hold_w = words[1] != "aw";
+        tb_pkg::hold_id = int'(num(words[2]));
+        tb_pkg::hold_after = int'(num(words[3]));
+        tb_pkg::hold_cycles = int'(num(words[4]));
+        tb_pkg::hold_armed = 1'b1;
+      end
       "dump": tb_pkg::mem_dump(num(words[1]), num(words[2]), {tb_pkg::case_dir, "/", words[3]});
       "mark": tb_pkg::log_line($sformatf("MARK %s %0d", words[1], tb_pkg::cycle));
       "stat": begin

@@ -26,6 +26,14 @@ package tb_pkg;
   beat_t           mem[longint unsigned];
   err_range_t      err_ranges[$];
 
+  // Write hold: after the given number of AWs of one ID, ready stays low
+  bit              hold_armed;
+  bit              hold_aw;
+  bit              hold_w;
+  int unsigned     hold_id;
+  int unsigned     hold_after;
+  int unsigned     hold_cycles;
+
   // Traffic counters
   longint unsigned rd_beats[IDS];
   longint unsigned rd_bursts[IDS];

@@ -70,6 +70,16 @@ module tb_top #(
 
   logic                     irq;
 
+  // Reset trigger
+  logic [1:0]               watch_kind;
+  logic [ADDR_W-1:0]        watch_address;
+  int unsigned              watch_threshold;
+  int unsigned              watch_after;
+  logic                     watch_fire;
+  int unsigned              watch_fills;
+  int unsigned              watch_records;
+  int unsigned              watch_stall;
+
   // Clock, cycle count and watchdog
   longint unsigned max_cycles = 64'd5_000_000;
 
@@ -146,8 +156,9 @@ module tb_top #(
 
   // Host
   tb_axil_host #(
-    .ADDR_W(LITE_ADDR_W),
-    .DATA_W(LITE_DATA_W)
+    .ADDR_W    (LITE_ADDR_W),
+    .DATA_W    (LITE_DATA_W),
+    .MEM_ADDR_W(ADDR_W)
   ) u_host (
     .i_clk    (clk),
     .o_rst_n  (rst_n),
@@ -170,7 +181,49 @@ module tb_top #(
     .o_rready (s_rready),
     .i_rdata  (s_rdata),
     .i_rresp  (s_rresp),
-    .i_irq    (irq)
+    .i_irq    (irq),
+    .o_watch_kind     (watch_kind),
+    .o_watch_address  (watch_address),
+    .o_watch_threshold(watch_threshold),
+    .o_watch_after    (watch_after),
+    .i_watch_fire     (watch_fire),
+    .i_watch_fills    (watch_fills),
+    .i_watch_records  (watch_records),
+    .i_watch_stall    (watch_stall)
+  );
+
+  // Reset trigger
+  tb_reset_watch #(
+    .ADDR_W(ADDR_W),
+    .ID_W  (ID_W)
+  ) u_watch (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_kind     (watch_kind),
+    .i_address  (watch_address),
+    .i_threshold(watch_threshold),
+    .i_after    (watch_after),
+    .o_fire     (watch_fire),
+    .o_fills    (watch_fills),
+    .o_records  (watch_records),
+    .o_stall    (watch_stall),
+    .awvalid    (m_awvalid),
+    .awready    (m_awready),
+    .awid       (m_awid),
+    .awaddr     (m_awaddr),
+    .wvalid     (m_wvalid),
+    .wready     (m_wready),
+    .wlast      (m_wlast),
+    .bvalid     (m_bvalid),
+    .bready     (m_bready),
+    .bid        (m_bid),
+    .arvalid    (m_arvalid),
+    .arready    (m_arready),
+    .arid       (m_arid),
+    .rvalid     (m_rvalid),
+    .rready     (m_rready),
+    .rid        (m_rid),
+    .rlast      (m_rlast)
   );
 
   // Memory
