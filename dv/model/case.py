@@ -11,12 +11,16 @@ from . import numerics as nx
 from . import scenes
 from . import ty_model as tm
 from .memimage import Memory
-from .ring import Engine
+from .ring import Engine, Execution
 
 RING_BASE = 0x0000_8000
 HEAP_BASE = 0x0100_0000
 HIGH_HEAP_BASE = 0x12_0000_0000
 PAGE = 4096
+RECORD_WRITE_ID = 3
+STATUS_OFFSET = 96
+MEMORY_TOP = 1 << 40
+RESET_CONDITIONS = ("fills", "write_stall", "status_write")
 
 
 def number(value):
@@ -356,6 +360,7 @@ class Plan:
         self.status_checks = []
         self.snapshots = {}
         self.marks = []
+        self.resets = []
         self.extra_files = {}
         self.notes = []
         self.run_host()
@@ -605,17 +610,30 @@ class Plan:
             file = f"kv_{job.name}.hex"
             self.extra_files[file] = job.kv_memory()
             self.emit(f"mem_load {file}")
+        elif op == "mem_hold":
+            self.emit(f"mem_hold {step.get('channels', 'w')} {RECORD_WRITE_ID} "
+                      f"{step.get('after', 0)} {step['cycles']}")
+        elif op == "reset_on":
+            self.reset_on(engine, step, size)
+        elif op == "rw_first":
+            write_name = step["write"]
+            read_name = step.get("read", write_name)
+            value = number(step["value"]) & 0xFFFFFFFF
+            engine.write(write_name, value)
+            expect = engine.read(read_name)
+            self.emit(f"rw_first {self.reg(write_name)} 0x{value:x} {self.reg(read_name)} "
+                      f"0x{expect:x} 0xffffffff")
         elif op == "reset":
-            self.emit(f"reset {step.get('n', 4)}")
+            if step.get("emit", True):
+                self.emit(f"reset {step.get('n', 4)}")
             engine.reset()
             self.reset_count += 1
             # Jobs the host did not wait for may have written part of their outputs
             self.interrupted.update(self.unwaited)
             self.unwaited = []
             # Memory keeps its descriptors, so the ring order starts again
-            self.queue = list(step.get("ring", self.case.get("ring",
-                                                             [j["name"] for j in
-                                                              self.case["jobs"]])))
+            default_order = [j["name"] for j in self.case["jobs"]]
+            self.queue = list(step.get("ring") or self.case.get("ring", default_order))
         elif op == "snapshot":
             engine.settle()
             self.snapshots[step["tag"]] = self.dump_regions(step["tag"], step.get("regions"))
@@ -640,6 +658,33 @@ class Plan:
                 self.emit(line)
         else:
             raise ValueError(f"unknown host step {op}")
+
+    def reset_on(self, engine, step, size):
+        """Reset on a port condition, then dump all of memory for the reset rule."""
+        when = step["when"]
+        if when not in RESET_CONDITIONS:
+            raise ValueError(f"unknown reset condition {when}")
+        if self.extra_files:
+            raise ValueError("reset_on after a mem_load: the memory check has no image for it")
+        interrupted = [name for name in self.unwaited if name in self.jobs]
+        if len(interrupted) != 1 or self.jobs[interrupted[0]].kind != "attn":
+            raise ValueError("reset_on needs exactly one attention job in progress")
+        job = self.jobs[interrupted[0]]
+        index = next(i for i, name in engine.ring_slots.items() if name == job.name)
+        if when == "status_write":
+            argument = self.ring_base + 128 * index + STATUS_OFFSET
+        else:
+            argument = int(step.get("min", 8))
+        limit = int(step.get("limit", self.budget([Execution(0, index, job.name)])))
+        cycles = int(step.get("n", 4))
+        after = int(step.get("after_records", 0))
+        self.emit(f"reset_on {when} 0x{argument:x} {after} {cycles} {limit}")
+        file = f"reset{len(self.resets)}_memory.hex"
+        self.emit(f"dump 0x0 0x{MEMORY_TOP:x} {file}")
+        self.resets.append({"when": when, "file": file, "job": job.name, "index": index,
+                            "completed": list(engine.history)})
+        self.do_step(engine, {"op": "reset", "n": 0, "emit": False, "ring": step.get("ring")},
+                     size)
 
     def reload(self, engine, index, name):
         """Dump the retiring descriptor, then load its successor in the same slot."""

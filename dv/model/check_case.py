@@ -12,6 +12,7 @@ from . import numerics as nx
 from . import ty_model as tm
 from .case import Plan, load_case
 from .memimage import Memory, pattern_beat
+from .reset_check import check_resets
 
 TARGETS = {
     "cycles_per_query": (16.0, "max"),
@@ -490,6 +491,7 @@ class Checker:
             else:
                 self.check_attn(job, execution)
         self.check_snapshots()
+        check_resets(self)
         self.check_targets()
         for key in sorted(self.results):
             if key in ("cycles", "rd_beats", "wr_beats", "rd_error_beats", "wr_error_bursts"):
