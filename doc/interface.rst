@@ -115,11 +115,52 @@ Reset
 While ``i_rst_n`` is low every valid and ready output of both AXI interfaces
 is low, and ``o_irq`` is low. Reset clears every register to the value in the
 register map, empties the ring state (head 0, not halted), invalidates the
-hash table and the cache, and abandons any job. External memory is not
-touched. Software must not reset the block while the master has transactions
-outstanding in an interconnect that cannot discard them. The first cycle after
-``i_rst_n`` rises is an ordinary cycle, and both interfaces accept a transfer
-in it.
+hash table and the cache, and abandons any job. Software must not reset the
+block while the master has transactions outstanding in an interconnect that
+cannot discard them. The first cycle after ``i_rst_n`` rises is an ordinary
+cycle, and both interfaces accept a transfer in it.
+
+After a reset ``RING_HEAD``, ``RING_TAIL``, ``STATUS``, the performance
+counters, ``TABLE_OCCUPANCY`` and ``STASH_HIGH`` all read 0, and the other
+registers read the reset values of the register map. The table is not valid,
+so you must run a build before the next attention job, or that job ends with
+NO_TABLE. Hash placement depends only on the points and the edge exponent, so
+a new build of the same frame gives the same slot map and the KV pages
+already written for it stay usable.
+
+The reset itself writes nothing, and no request is issued while it lasts.
+Writes of the interrupted job that the memory took before the reset may have
+been performed, so you can find part of that job's outputs in memory. The
+table gives what you can rely on, provided that the memory writes each
+32-byte beat it takes either whole or not at all.
+
+.. list-table:: Memory after a reset
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Object
+     - Contents
+   * - Output records of the interrupted attention job
+     - Each record is untouched, complete or partly written. In a partly
+       written record every beat holds either its old contents or the
+       record's contents. Bytes past the burst in each 256-byte stride and
+       records past the job's query count are not written
+   * - Slot map and coordinate blocks of an interrupted build
+     - Each slot map word holds its old value, the point's rank or its slot.
+       Each coordinate record holds its old contents or its final contents
+   * - Status words of the interrupted descriptor
+     - Unchanged, unless the memory took the status write before the reset.
+       A reset that is low in the cycle the status write's address is first
+       presented leaves them unchanged
+   * - Everything else, including the ring, the inputs, the KV pages and the
+       outputs of completed jobs
+     - Unchanged
+
+Because the status is written only after every write of its job has its
+response, a descriptor whose status words hold a result has complete
+outputs. An interrupted job has no status. Head and tail both restart at 0,
+so you program the ring again and queue the job anew, with a build ahead of
+it if it is an attention job.
 
 Registers
 ---------

@@ -14,11 +14,29 @@ Top-level testbench
 host model. The memory model gives random read latency, responses out of
 order across IDs and interleaved beat by beat, random backpressure on every
 channel, error responses in address ranges that the host script sets, and
-drops every outstanding transaction on a reset. Protocol checks cover both
-interfaces: no burst crosses 4 KiB, lengths and sizes are legal, payloads are
-held until accepted, W bursts are never paused once started, and every valid
-and ready output of the block is low in reset. A cycle watchdog ends a hung
-test.
+drops every outstanding transaction on a reset. On request it also holds W
+or AW ready low for a set number of cycles once a set number of record
+bursts has been taken. Protocol checks cover both interfaces: no burst
+crosses 4 KiB, lengths and sizes are legal, payloads are held until
+accepted, W bursts are never paused once started, and every valid and ready
+output of the block is low at every rising edge in reset, so no port takes a
+transfer. A cycle watchdog ends a hung test.
+
+A reset trigger watches the memory ports and resets the block in the cycle
+that a condition first holds. The reset is driven at the falling edge of
+that cycle, so the block samples it at the next rising edge and the memory
+takes nothing from that cycle. The conditions are the following.
+
+- Fills: at least a given number of fill IDs (16 to 31) with a read burst
+  open, while an output record is in flight (a record AW without its B, or
+  a W burst that has started).
+- Write stall: a record W beat or AW has waited on ready for at least a
+  given number of cycles, while a record is in flight.
+- Status write: the AW of a given address is presented.
+
+Each condition can also wait until a given number of record AWs has been
+taken. A condition that is not reached within the job's cycle budget fails
+the test.
 
 A test is a case file in ``dv/tests/cases/`` with a seed and a memory profile
 in ``dv/tests/tests.txt``. ``dv/run_tests.py`` runs each one in three steps:
@@ -59,6 +77,15 @@ Checks
    * - Ring
      - RING_HEAD, STATUS, IRQ_STATUS, ERR_INFO and ERR_HEAD as the model's
        ring says, and no write after an error status
+   * - Memory after a reset
+     - The whole memory, dumped right after a reset under traffic, against
+       the table of the Reset section of the interface specification. Every
+       beat outside the interrupted job's records equals the initial image
+       with the outputs of the builds completed before the reset. Each
+       record beat of the interrupted job holds its old contents or the
+       contents that the job writes when it runs again, whose header fields
+       and index lists must also match the model. The interrupted
+       descriptor's status words keep their old, nonzero marker values
 
 Test plan
 ---------
@@ -82,8 +109,19 @@ Test plan
      - ring_abort, build_abort_count, build_abort_walk, build_abort_place,
        ring_resume
    * - Reset
-     - ring_reset (in the middle of a build), ring_reset_write, each followed
-       by a register access in the first cycle after reset
+     - ring_reset (in the middle of a build) and ring_reset_write (while
+       idle), each followed by a register access in the first cycle after
+       reset. In an attention job: reset_fills (at least 8 fill IDs open and
+       a record in flight, after 100 records, with 200 to 700 cycles of read
+       latency), reset_backpressure (W ready held low for 3,000 cycles after
+       60 records, reset after 600 cycles of waiting) and reset_status_write
+       (in the cycle the status write's AW is first presented). Each of these
+       three presents a register write and a read together in the first
+       cycle after reset, expects the write to be taken in that cycle and the
+       read after it, reads every register, compares memory with the reset
+       rule, then runs the build and the attention job again and checks them
+       against the model. The rule for an interrupted build is not compared,
+       because ring_reset does not dump memory at its reset
    * - Build job
      - build_sweep, build_ground, build_boxes, build_cluster (above 4 GiB),
        build_edges (every edge exponent and the limit coordinates),
@@ -132,6 +170,13 @@ coverage run (make coverage) fails when any of them is never hit.
      - Error responses on R and B
    * - c_reset_after_run
      - A reset after the block has run
+   * - c_reset_fills_outstanding
+     - A reset while at least 8 fill IDs have a read burst open and a record
+       is in flight
+   * - c_reset_write_backpressure
+     - A reset after a record write has waited on ready for 256 cycles
+   * - c_reset_status_write
+     - A reset in the cycle the status write's AW is first presented
 
 Unit testbenches
 ----------------
