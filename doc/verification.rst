@@ -31,7 +31,7 @@ takes nothing from that cycle. The conditions are the following.
   open, while an output record is in flight (a record AW without its B, or
   a W burst that has started).
 - Write stall: a record W beat or AW has waited on ready for at least a
-  given number of cycles, while a record is in flight.
+  given number of cycles.
 - Status write: the AW of a given address is presented.
 
 Each condition can also wait until a given number of record AWs has been

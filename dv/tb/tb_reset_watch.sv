@@ -94,7 +94,7 @@ module tb_reset_watch #(
   always_comb begin
     case (i_kind)
       KIND_FILLS: o_fire = fills_open >= i_threshold && records_in_flight;
-      KIND_STALL: o_fire = record_waiting && stall_run + 1 >= i_threshold && records_in_flight;
+      KIND_STALL: o_fire = record_waiting && stall_run + 1 >= i_threshold;
       KIND_ADDRESS: o_fire = awvalid && awaddr == i_address;
       default: o_fire = 1'b0;
     endcase
