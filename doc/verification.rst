@@ -80,12 +80,15 @@ Checks
    * - Memory after a reset
      - The whole memory, dumped right after a reset under traffic, against
        the table of the Reset section of the interface specification. Every
-       beat outside the interrupted job's records equals the initial image
+       beat outside the interrupted job's outputs equals the initial image
        with the outputs of the builds completed before the reset. Each
-       record beat of the interrupted job holds its old contents or the
-       contents that the job writes when it runs again, whose header fields
-       and index lists must also match the model. The interrupted
-       descriptor's status words keep their old, nonzero marker values
+       record beat of an interrupted attention job holds its old contents or
+       the contents that the job writes when it runs again, whose header
+       fields and index lists must also match the model. Each slot map word
+       of an interrupted build holds its old value, the model's rank or the
+       model's slot, and each coordinate record its old or final contents.
+       The interrupted descriptor's status words keep their old, nonzero
+       marker values
 
 Test plan
 ---------
@@ -115,13 +118,14 @@ Test plan
        a record in flight, after 100 records, with 200 to 700 cycles of read
        latency), reset_backpressure (W ready held low for 3,000 cycles after
        60 records, reset after 600 cycles of waiting) and reset_status_write
-       (in the cycle the status write's AW is first presented). Each of these
-       three presents a register write and a read together in the first
-       cycle after reset, expects the write to be taken in that cycle and the
-       read after it, reads every register, compares memory with the reset
-       rule, then runs the build and the attention job again and checks them
-       against the model. The rule for an interrupted build is not compared,
-       because ring_reset does not dump memory at its reset
+       (in the cycle the status write's AW is first presented). In a build:
+       reset_build (14,000 cycles after the doorbell, in the placement pass
+       of this scene). Each of these four presents a register write and a
+       read together in the first cycle after reset, expects the write to be
+       taken in that cycle and the read after it, reads every register,
+       compares memory with the reset rule, then runs the build and the
+       attention job again and checks them against the model. ring_reset
+       does not compare memory with the rule
    * - Build job
      - build_sweep, build_ground, build_boxes, build_cluster (above 4 GiB),
        build_edges (every edge exponent and the limit coordinates),

@@ -626,6 +626,9 @@ class Plan:
         elif op == "reset":
             if step.get("emit", True):
                 self.emit(f"reset {step.get('n', 4)}")
+            if step.get("check_memory"):
+                job, index = self.interrupted_job(engine, ("build", "attn"))
+                self.record_reset(engine, "cycle", job, index)
             engine.reset()
             self.reset_count += 1
             # Jobs the host did not wait for may have written part of their outputs
@@ -659,18 +662,30 @@ class Plan:
         else:
             raise ValueError(f"unknown host step {op}")
 
+    def interrupted_job(self, engine, kinds):
+        if self.extra_files:
+            raise ValueError("reset after a mem_load: the memory check has no image for it")
+        interrupted = [name for name in self.unwaited if name in self.jobs]
+        if len(interrupted) != 1 or self.jobs[interrupted[0]].kind not in kinds:
+            raise ValueError(f"a checked reset needs exactly one {' or '.join(kinds)} job "
+                             f"in progress")
+        job = self.jobs[interrupted[0]]
+        index = next(i for i, name in engine.ring_slots.items() if name == job.name)
+        return job, index
+
+    def record_reset(self, engine, when, job, index):
+        """Dump all of memory right after the reset for the reset rule."""
+        file = f"reset{len(self.resets)}_memory.hex"
+        self.emit(f"dump 0x0 0x{MEMORY_TOP:x} {file}")
+        self.resets.append({"when": when, "file": file, "job": job.name, "index": index,
+                            "completed": list(engine.history)})
+
     def reset_on(self, engine, step, size):
-        """Reset on a port condition, then dump all of memory for the reset rule."""
+        """Reset on a condition at the memory port during an attention job."""
         when = step["when"]
         if when not in RESET_CONDITIONS:
             raise ValueError(f"unknown reset condition {when}")
-        if self.extra_files:
-            raise ValueError("reset_on after a mem_load: the memory check has no image for it")
-        interrupted = [name for name in self.unwaited if name in self.jobs]
-        if len(interrupted) != 1 or self.jobs[interrupted[0]].kind != "attn":
-            raise ValueError("reset_on needs exactly one attention job in progress")
-        job = self.jobs[interrupted[0]]
-        index = next(i for i, name in engine.ring_slots.items() if name == job.name)
+        job, index = self.interrupted_job(engine, ("attn",))
         if when == "status_write":
             argument = self.ring_base + 128 * index + STATUS_OFFSET
         else:
@@ -679,10 +694,7 @@ class Plan:
         cycles = int(step.get("n", 4))
         after = int(step.get("after_records", 0))
         self.emit(f"reset_on {when} 0x{argument:x} {after} {cycles} {limit}")
-        file = f"reset{len(self.resets)}_memory.hex"
-        self.emit(f"dump 0x0 0x{MEMORY_TOP:x} {file}")
-        self.resets.append({"when": when, "file": file, "job": job.name, "index": index,
-                            "completed": list(engine.history)})
+        self.record_reset(engine, when, job, index)
         self.do_step(engine, {"op": "reset", "n": 0, "emit": False, "ring": step.get("ring")},
                      size)
 

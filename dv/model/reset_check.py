@@ -30,7 +30,7 @@ class ResetPoint:
         self.plan = checker.plan
         self.point = point
         self.job = self.plan.jobs[point["job"]]
-        self.label = f"reset on {point['when']} in attn {self.job.name}"
+        self.label = f"reset on {point['when']} in {self.job.kind} {self.job.name}"
 
     def fail(self, what, detail):
         self.checker.line(False, f"{self.label}: {what}", f"{detail}; {self.checker.context()}")
@@ -66,14 +66,16 @@ class ResetPoint:
             address = self.plan.ring_base + 128 * execution.index + STATUS_OFFSET
             status_beats[address] = self.checker.expected_status(execution)
 
-        # The interrupted job's records follow the reset rule, checked below
-        out_low = self.job.out_region.address
-        out_high = self.job.out_region.end
+        # The interrupted job's outputs follow the reset rule, checked below
+        if self.job.kind == "attn":
+            areas = [self.job.out_region]
+        else:
+            areas = [self.job.slots_region, self.job.coords_region]
         cut_status = self.plan.ring_base + 128 * self.point["index"] + STATUS_OFFSET
 
         outside = []
         for beat in sorted(set(expect.beats) | set(got.beats)):
-            if out_low <= beat < out_high:
+            if any(area.address <= beat < area.end for area in areas):
                 continue
             data = got.beats.get(beat, ZERO)
             if beat in status_beats:
@@ -85,7 +87,7 @@ class ResetPoint:
                 continue
             if data != expect.beats.get(beat, ZERO):
                 outside.append(f"0x{beat:010x} ({self.region_of(beat)})")
-        self.checker.line(not outside, f"{self.label}: memory outside the job's records",
+        self.checker.line(not outside, f"{self.label}: memory outside the job's outputs",
                           f"{len(set(expect.beats) | set(got.beats))} beats against the initial "
                           f"image and the completed builds"
                           + ("" if not outside else f"; {len(outside)} differ, first "
@@ -98,7 +100,57 @@ class ResetPoint:
                           + ("" if now == old else
                              f"; old {hex_words(old)} now {hex_words(now)}; "
                              f"{self.checker.context()}"))
-        self.check_records(got, initial)
+        if self.job.kind == "attn":
+            self.check_records(got, initial)
+        else:
+            self.check_build(got, initial)
+
+    def check_build(self, got, initial):
+        """Slot words hold old, rank or slot; coordinate records old or final."""
+        job = self.job
+        model = job.model
+        if model.slots is None:
+            self.fail("build outputs", "the model's build does not complete, no rule to check")
+            return
+        low = job.slots_region.address
+        count = job.count
+        have = np.frombuffer(got.read(low, 4 * count), dtype="<u4").astype(np.int64)
+        old = np.frombuffer(initial.read(low, 4 * count), dtype="<u4").astype(np.int64)
+        ranks = have == model.ranks
+        slots = have == model.slots
+        kept = (have == old) & ~ranks & ~slots
+        wrong = np.flatnonzero(~(ranks | slots | (have == old)))
+        bad = [f"slot map word {i} at 0x{low + 4 * i:010x}: 0x{int(have[i]):08x} is none of "
+               f"old 0x{int(old[i]):08x}, rank {int(model.ranks[i])}, slot {int(model.slots[i])}"
+               for i in wrong[:1]]
+        tail = got.read(low + 4 * count, job.slots_region.end - low - 4 * count)
+        if tail != initial.read(low + 4 * count, job.slots_region.end - low - 4 * count):
+            bad.append("write past the slot map")
+        self.checker.line(not bad, f"{self.label}: slot map",
+                          f"{int(slots.sum())} slots, {int((ranks & ~slots).sum())} ranks, "
+                          f"{int(kept.sum())} old of {count}"
+                          + ("" if not bad else f"; {len(wrong)} wrong, first {bad[0]}; "
+                             f"{self.checker.context()}"))
+
+        final = Memory()
+        build_outputs(final, job)
+        base = job.coords_region.address
+        written = 0
+        bad = []
+        for slot in range((job.coords_region.end - base) // 8):
+            address = base + 8 * slot
+            data = got.read(address, 8)
+            if data == initial.read(address, 8):
+                continue
+            used = slot < len(model.slot_point) and model.slot_point[slot] >= 0
+            if used and data == final.read(address, 8):
+                written += 1
+            else:
+                bad.append(f"slot {slot} at 0x{address:010x}")
+        self.checker.line(not bad, f"{self.label}: coordinate records",
+                          f"{written} written of {int((model.slot_point >= 0).sum())}"
+                          + ("" if not bad else f"; {len(bad)} neither old nor final, first "
+                             f"{bad[0]}; {self.checker.context()}"))
 
     def check_records(self, got, initial):
         job = self.job

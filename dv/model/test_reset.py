@@ -83,3 +83,48 @@ class ResetRuleTests(unittest.TestCase):
 
 if __name__ == "__main__":
     unittest.main()
+
+
+class BuildResetTests(unittest.TestCase):
+    """The build rule: slot words old, rank or slot, coordinate records old or final."""
+
+    def test_build_rule(self):
+        case = os.path.join(HERE, "..", "tests", "cases", "reset_build.json")
+        with tempfile.TemporaryDirectory() as directory:
+            with redirect_stdout(io.StringIO()):
+                gen_case.main([case, "--seed", str(SEED), "--out", directory])
+                plan = Plan(load_case(case), SEED)
+                emulate.run(plan, directory)
+            point = plan.resets[0]
+            job = plan.jobs[point["job"]]
+            model = job.model
+            image = plan.memory()
+            slots = model.ranks.copy()
+            slots[:100] = model.slots[:100]
+            image.write(job.slots_region.address, slots.astype("<u4").tobytes())
+            done = Memory()
+            emulate.apply(plan, done, point_execution(plan, job))
+            for slot in range(40):
+                if model.slot_point[slot] < 0:
+                    continue
+                address = job.coords_region.address + 8 * slot
+                image.write(address, done.read(address, 8))
+
+            def check(memory):
+                memory.save(os.path.join(directory, point["file"]))
+                with redirect_stdout(io.StringIO()) as out:
+                    status = check_case.main([case, "--dir", directory])
+                return status, out.getvalue()
+
+            status, out = check(image)
+            self.assertEqual(status, 0, out)
+            self.assertIn("0 old of 6000", out)
+            image.write(job.slots_region.address + 4 * 200, (12345678).to_bytes(4, "little"))
+            self.assertEqual(check(image)[0], 1)
+
+
+def point_execution(plan, job):
+    for execution in plan.engine.history:
+        if execution.job == job.name and execution.code == tm.OK:
+            return execution
+    raise AssertionError(f"{job.name} never completes in the model")
