@@ -115,7 +115,7 @@ Test plan
      - ring_reset (in the middle of a build) and ring_reset_write (while
        idle), each followed by a register access in the first cycle after
        reset. In an attention job: reset_fills (at least 8 fill IDs open and
-       a record in flight, after 100 records, with 200 to 700 cycles of read
+       a record in flight, after 80 records, with 200 to 700 cycles of read
        latency), reset_backpressure (W ready held low for 3,000 cycles after
        60 records, reset after 600 cycles of waiting) and reset_status_write
        (in the cycle the status write's AW is first presented). In a build:
