@@ -13,6 +13,7 @@ from . import scenes
 from . import ty_model as tm
 from .case import Plan, load_case
 from .memimage import Memory, pattern_beat
+from .reset_check import check_resets
 
 TARGETS = {
     "cycles_per_query": (16.0, "max"),
@@ -634,6 +635,7 @@ class Checker:
         self.check_snapshots()
         self.check_scene()
         self.check_shared_page()
+        check_resets(self)
         self.check_targets()
         for key in sorted(self.results):
             if key in ("cycles", "rd_beats", "wr_beats", "rd_error_beats", "wr_error_bursts"):
