@@ -10,7 +10,7 @@ bias_of    = $(word 1,$(subst _, ,$(1)))
 radius_of  = $(word 2,$(subst _, ,$(1)))
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test elab test-unit test-top formal mutants coverage clean
+.PHONY: all lint test elab test-model test-unit test-top formal mutants coverage clean
 
 all: lint test elab
 
@@ -24,8 +24,11 @@ lint-%:
 	$(SLANG) -q -f $(RTL_F) --top ty_pta_top \
 	  -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*)
 
-# Unit and top-level tests
-test: test-unit test-top
+# Model self-tests, unit and top-level tests
+test: test-model test-unit test-top
+
+test-model:
+	python3 -m unittest dv.model.test_model dv.model.test_reset
 
 test-unit:
 	python3 dv/unit/run_units.py -j $(JOBS)
