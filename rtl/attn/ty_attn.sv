@@ -436,8 +436,8 @@ module ty_attn
   logic [AV_LAT-1:0]             end_pipe_r;
 
   always_ff @(posedge i_clk) begin
-    wsum_pipe_r[0] <= mac_wsum_r;
-    for (int i = 1; i < AV_LAT; i++) wsum_pipe_r[i] <= wsum_pipe_r[i-1];
+    if (mac_av_r && mac_last_r) wsum_pipe_r[0] <= mac_wsum_r;
+    for (int i = 1; i < AV_LAT; i++) if (end_pipe_r[i-1]) wsum_pipe_r[i] <= wsum_pipe_r[i-1];
   end
 
   always_ff @(posedge i_clk) begin

@@ -62,9 +62,12 @@ module ty_attn_mac
   logic    [       2:0]                 last_r;
   qk_tag_t [       4:0]                 tag_r;
 
+  // Load the operands only for an op, so idle lanes hold and do not toggle
   always_ff @(posedge i_clk) begin
-    op_a_r <= op_a;
-    op_b_r <= op_b;
+    if (i_qk_valid || i_av_valid) begin
+      op_a_r <= op_a;
+      op_b_r <= op_b;
+    end
   end
 
   // Valid bits and tags of the five stages
@@ -81,16 +84,19 @@ module ty_attn_mac
   always_ff @(posedge i_clk) begin
     first_r <= {first_r[1:0], i_av_first};
     last_r  <= {last_r[1:0], i_av_last};
-    tag_r   <= {tag_r[3:0], i_qk_tag};
+    if (i_qk_valid && !i_av_valid) tag_r[0] <= i_qk_tag;
+    for (int i = 1; i < 5; i++) if (qk_r[i-1]) tag_r[i] <= tag_r[i-1];
   end
 
   // Stage 1: products
   prod_t prod_r[GROUPS][MAX_C];
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int c = 0; c < MAX_C; c++) begin
-        prod_r[g][c] <= prod_t'($signed(op_a_r[g][c])) * prod_t'($signed(op_b_r[g][c]));
+    if (qk_r[0] || av_r[0]) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int c = 0; c < MAX_C; c++) begin
+          prod_r[g][c] <= prod_t'($signed(op_a_r[g][c])) * prod_t'($signed(op_b_r[g][c]));
+        end
       end
     end
   end
@@ -100,15 +106,19 @@ module ty_attn_mac
   logic signed [ACC_W-1:0] chan_r[ MAX_C];
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int i = 0; i < S4; i++) begin
-        sum4_r[g][i] <= LOGIT_W'(prod_r[g][4*i]) + LOGIT_W'(prod_r[g][4*i+1])
-            + LOGIT_W'(prod_r[g][4*i+2]) + LOGIT_W'(prod_r[g][4*i+3]);
+    if (qk_r[1]) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int i = 0; i < S4; i++) begin
+          sum4_r[g][i] <= LOGIT_W'(prod_r[g][4*i]) + LOGIT_W'(prod_r[g][4*i+1])
+              + LOGIT_W'(prod_r[g][4*i+2]) + LOGIT_W'(prod_r[g][4*i+3]);
+        end
       end
     end
-    for (int c = 0; c < MAX_C; c++) begin
-      chan_r[c] <= ACC_W'(prod_r[0][c]) + ACC_W'(prod_r[2][c])
-          + (ACC_W'(prod_r[1][c]) <<< 8) + (ACC_W'(prod_r[3][c]) <<< 8);
+    if (av_r[1]) begin
+      for (int c = 0; c < MAX_C; c++) begin
+        chan_r[c] <= ACC_W'(prod_r[0][c]) + ACC_W'(prod_r[2][c])
+            + (ACC_W'(prod_r[1][c]) <<< 8) + (ACC_W'(prod_r[3][c]) <<< 8);
+      end
     end
   end
 
@@ -120,11 +130,13 @@ module ty_attn_mac
   logic signed [ACC_W-1:0] acc_r      [ MAX_C];
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int h = 0; h < MAX_H; h++) sum4_hold_r[g][h] <= sum4_r[g][h];
-      for (int i = 0; i < S4 / 2; i++) sum8_r[g][i] <= sum4_r[g][2*i] + sum4_r[g][2*i+1];
-      for (int i = 0; i < S16; i++) begin
-        sum16_r[g][i] <= sum4_r[g][4*i] + sum4_r[g][4*i+1] + sum4_r[g][4*i+2] + sum4_r[g][4*i+3];
+    if (qk_r[2]) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int h = 0; h < MAX_H; h++) sum4_hold_r[g][h] <= sum4_r[g][h];
+        for (int i = 0; i < S4 / 2; i++) sum8_r[g][i] <= sum4_r[g][2*i] + sum4_r[g][2*i+1];
+        for (int i = 0; i < S16; i++) begin
+          sum16_r[g][i] <= sum4_r[g][4*i] + sum4_r[g][4*i+1] + sum4_r[g][4*i+2] + sum4_r[g][4*i+3];
+        end
       end
     end
   end
@@ -156,7 +168,7 @@ module ty_attn_mac
   end
 
   always_ff @(posedge i_clk) begin
-    o_logit <= tap;
+    if (qk_r[3]) o_logit <= tap;
   end
 
   assign o_qk_valid = qk_r[4];

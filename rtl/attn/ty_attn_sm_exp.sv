@@ -92,8 +92,8 @@ module ty_attn_sm_exp
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_r[0] <= ctl;
-    for (int i = 1; i < CTL_DEPTH; i++) ctl_r[i] <= ctl_r[i-1];
+    if (i_row_valid) ctl_r[0] <= ctl;
+    for (int i = 1; i < CTL_DEPTH; i++) if (valid_r[i-1]) ctl_r[i] <= ctl_r[i-1];
   end
 
   // Exp argument a = e - m, never positive
@@ -101,29 +101,39 @@ module ty_attn_sm_exp
   fp32_t [SM_LANES-1:0] neg_max_r;
   fp32_t [SM_LANES-1:0] arg;
   fp32_t [SM_LANES-1:0] prob;
+  logic  [SM_LANES-1:0] arg_valid;
+  logic  [SM_LANES-1:0] prob_valid;
 
   always_ff @(posedge i_clk) begin
-    // Give unused lanes an argument of -inf, so their exp is already 0
-    for (int l = 0; l < SM_LANES; l++) begin
-      e_r[l] <= ctl.lane_ok[l] ? i_row.value[l] : {1'b1, FP_INF[30:0]};
-    end
-    for (int l = 0; l < SM_LANES; l++) begin
-      neg_max_r[l] <= {~i_max.value[l%MAX_H][31], i_max.value[l%MAX_H][30:0]};
+    if (i_row_valid) begin
+      // Give unused lanes an argument of -inf, so their exp is already 0
+      for (int l = 0; l < SM_LANES; l++) begin
+        e_r[l] <= ctl.lane_ok[l] ? i_row.value[l] : {1'b1, FP_INF[30:0]};
+      end
+      for (int l = 0; l < SM_LANES; l++) begin
+        neg_max_r[l] <= {~i_max.value[l%MAX_H][31], i_max.value[l%MAX_H][30:0]};
+      end
     end
   end
 
   for (genvar l = 0; l < SM_LANES; l++) begin : g_lane
     ty_fp_add u_arg (
-        .i_clk(i_clk),
-        .i_a  (e_r[l]),
-        .i_b  (neg_max_r[l]),
-        .o_s  (arg[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[0]),
+        .i_a    (e_r[l]),
+        .i_b    (neg_max_r[l]),
+        .o_valid(arg_valid[l]),
+        .o_s    (arg[l])
     );
 
     ty_fp_exp u_exp (
-        .i_clk(i_clk),
-        .i_a  (arg[l]),
-        .o_p  (prob[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[A_AT-1]),
+        .i_a    (arg[l]),
+        .o_valid(prob_valid[l]),
+        .o_p    (prob[l])
     );
   end
 
@@ -170,24 +180,32 @@ module ty_attn_sm_exp
   // Sum of each head in a fixed order: the two keys of a row, then rows
   // r, r + 4, r + 8 and so on in four running sums, then the pairs of the
   // last four rows' partial sums, oldest pair first
-  fp32_t [MAX_H-1:0] row_sum;
-  fp32_t [MAX_H-1:0] run_in;
-  fp32_t [MAX_H-1:0] run_sum;
-  fp32_t [MAX_H-1:0] run_sum_r     [PARTIALS-1];
-  fp32_t [MAX_H-1:0] fold_a_r;
-  fp32_t [MAX_H-1:0] fold_b_r;
-  fp32_t [MAX_H-1:0] fold_c_r;
-  fp32_t [MAX_H-1:0] fold_d_r;
-  fp32_t [MAX_H-1:0] fold_ab;
-  fp32_t [MAX_H-1:0] fold_cd;
-  fp32_t [MAX_H-1:0] total;
-  fp32_t [MAX_H-1:0] recip;
+  fp32_t [   MAX_H-1:0] row_sum;
+  fp32_t [   MAX_H-1:0] run_in;
+  fp32_t [   MAX_H-1:0] run_sum;
+  fp32_t [   MAX_H-1:0] run_sum_r     [PARTIALS-1];
+  fp32_t [   MAX_H-1:0] fold_a_r;
+  fp32_t [   MAX_H-1:0] fold_b_r;
+  fp32_t [   MAX_H-1:0] fold_c_r;
+  fp32_t [   MAX_H-1:0] fold_d_r;
+  fp32_t [   MAX_H-1:0] fold_ab;
+  fp32_t [   MAX_H-1:0] fold_cd;
+  fp32_t [   MAX_H-1:0] total;
+  fp32_t [   MAX_H-1:0] recip;
+  logic  [   MAX_H-1:0] row_sum_valid;
+  logic  [   MAX_H-1:0] run_sum_valid;
+  logic  [   MAX_H-1:0] fold_ab_valid;
+  logic  [   MAX_H-1:0] fold_cd_valid;
+  logic  [   MAX_H-1:0] total_valid;
+  logic  [   MAX_H-1:0] recip_valid;
+  logic                 fold_go;
+  logic  [FOLD_LAT-1:0] fold_valid_r;
   // verilator lint_off UNUSEDSIGNAL
   // Each tap uses only some fields
-  ctl_t              sum_ctl;
-  ctl_t              end_ctl;
+  ctl_t                 sum_ctl;
+  ctl_t                 end_ctl;
   // verilator lint_on UNUSEDSIGNAL
-  logic              end_ctl_valid;
+  logic                 end_ctl_valid;
 
   assign sum_ctl = ctl_r[SUM_AT-1];
   assign end_ctl = ctl_r[ACC_AT-1];
@@ -201,78 +219,107 @@ module ty_attn_sm_exp
 
   for (genvar h = 0; h < MAX_H; h++) begin : g_head
     ty_fp_add u_row (
-        .i_clk(i_clk),
-        .i_a  (prob[h]),
-        .i_b  (prob[MAX_H+h]),
-        .o_s  (row_sum[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[P_AT-1]),
+        .i_a    (prob[h]),
+        .i_b    (prob[MAX_H+h]),
+        .o_valid(row_sum_valid[h]),
+        .o_s    (row_sum[h])
     );
 
     ty_fp_add u_run (
-        .i_clk(i_clk),
-        .i_a  (row_sum[h]),
-        .i_b  (run_in[h]),
-        .o_s  (run_sum[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[SUM_AT-1]),
+        .i_a    (row_sum[h]),
+        .i_b    (run_in[h]),
+        .o_valid(run_sum_valid[h]),
+        .o_s    (run_sum[h])
     );
 
     ty_fp_add u_fold_ab (
-        .i_clk(i_clk),
-        .i_a  (fold_a_r[h]),
-        .i_b  (fold_b_r[h]),
-        .o_s  (fold_ab[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(fold_valid_r[0]),
+        .i_a    (fold_a_r[h]),
+        .i_b    (fold_b_r[h]),
+        .o_valid(fold_ab_valid[h]),
+        .o_s    (fold_ab[h])
     );
 
     ty_fp_add u_fold_cd (
-        .i_clk(i_clk),
-        .i_a  (fold_c_r[h]),
-        .i_b  (fold_d_r[h]),
-        .o_s  (fold_cd[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(fold_valid_r[0]),
+        .i_a    (fold_c_r[h]),
+        .i_b    (fold_d_r[h]),
+        .o_valid(fold_cd_valid[h]),
+        .o_s    (fold_cd[h])
     );
 
     ty_fp_add u_fold (
-        .i_clk(i_clk),
-        .i_a  (fold_ab[h]),
-        .i_b  (fold_cd[h]),
-        .o_s  (total[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(fold_valid_r[FP_ADD_LAT]),
+        .i_a    (fold_ab[h]),
+        .i_b    (fold_cd[h]),
+        .o_valid(total_valid[h]),
+        .o_s    (total[h])
     );
 
     ty_fp_recip u_recip (
-        .i_clk(i_clk),
-        .i_x  (total[h]),
-        .o_r  (recip[h])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(fold_valid_r[2*FP_ADD_LAT]),
+        .i_x    (total[h]),
+        .o_valid(recip_valid[h]),
+        .o_r    (recip[h])
     );
   end
 
   // Take the four partial sums as the last row leaves the running adder.
   // Sums of rows the query does not have are zero.
+  // Shift the partial sums only on rows, which is the same as every cycle
+  // inside a query because its rows issue back to back.
+  assign fold_go = end_ctl_valid && end_ctl.last;
+
   always_ff @(posedge i_clk) begin
-    run_sum_r[0] <= run_sum;
-    for (int i = 1; i < PARTIALS - 1; i++) run_sum_r[i] <= run_sum_r[i-1];
-    fold_a_r <= (end_ctl.rows >= ROWS_W'(4)) ? run_sum_r[2] : '0;
-    fold_b_r <= (end_ctl.rows >= ROWS_W'(3)) ? run_sum_r[1] : '0;
-    fold_c_r <= (end_ctl.rows >= ROWS_W'(2)) ? run_sum_r[0] : '0;
-    fold_d_r <= run_sum;
+    if (end_ctl_valid) begin
+      run_sum_r[0] <= run_sum;
+      for (int i = 1; i < PARTIALS - 1; i++) run_sum_r[i] <= run_sum_r[i-1];
+    end
+    if (fold_go) begin
+      fold_a_r <= (end_ctl.rows >= ROWS_W'(4)) ? run_sum_r[2] : '0;
+      fold_b_r <= (end_ctl.rows >= ROWS_W'(3)) ? run_sum_r[1] : '0;
+      fold_c_r <= (end_ctl.rows >= ROWS_W'(2)) ? run_sum_r[0] : '0;
+      fold_d_r <= run_sum;
+    end
   end
 
   // Query tail through the folds and the reciprocal
-  logic       [FOLD_LAT-1:0] fold_valid_r;
-  query_idx_t                fold_qidx_r  [FOLD_LAT];
-  logic       [  ROWS_W-1:0] fold_rows_r  [FOLD_LAT];
-  sm_head_t                  result;
+  query_idx_t              fold_qidx_r[FOLD_LAT];
+  logic       [ROWS_W-1:0] fold_rows_r[FOLD_LAT];
+  sm_head_t                result;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       fold_valid_r <= '0;
     end else begin
-      fold_valid_r <= {fold_valid_r[FOLD_LAT-2:0], end_ctl_valid && end_ctl.last};
+      fold_valid_r <= {fold_valid_r[FOLD_LAT-2:0], fold_go};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fold_qidx_r[0] <= end_ctl.qidx;
-    fold_rows_r[0] <= end_ctl.rows;
+    if (fold_go) begin
+      fold_qidx_r[0] <= end_ctl.qidx;
+      fold_rows_r[0] <= end_ctl.rows;
+    end
     for (int i = 1; i < FOLD_LAT; i++) begin
-      fold_qidx_r[i] <= fold_qidx_r[i-1];
-      fold_rows_r[i] <= fold_rows_r[i-1];
+      if (fold_valid_r[i-1]) begin
+        fold_qidx_r[i] <= fold_qidx_r[i-1];
+        fold_rows_r[i] <= fold_rows_r[i-1];
+      end
     end
   end
 
@@ -327,6 +374,24 @@ module ty_attn_sm_exp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) valid_r[A_AT-1] |-> arg_ok);
   a_rows_back_to_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) active_r |-> i_row_valid);
+  // Each adder, exp and reciprocal is read only in the cycle its result arrives
+  a_arg_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[A_AT-1] |-> &arg_valid);
+  a_prob_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[P_AT-1] |-> &prob_valid);
+  a_row_sum_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[SUM_AT-1] |-> &row_sum_valid);
+  a_run_sum_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_ctl_valid |-> &run_sum_valid);
+  a_folds_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fold_valid_r[FP_ADD_LAT] |-> &fold_ab_valid && &fold_cd_valid);
+  a_total_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fold_valid_r[2*FP_ADD_LAT] |-> &total_valid);
+  a_recip_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fold_valid_r[FOLD_LAT-1] |-> &recip_valid);
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     rows_used_r <= ROW_CNT_W'(PROB_DEPTH));

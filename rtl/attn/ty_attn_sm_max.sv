@@ -92,8 +92,8 @@ module ty_attn_sm_max
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_r[0] <= ctl;
-    for (int i = 1; i < CTL_DEPTH; i++) ctl_r[i] <= ctl_r[i-1];
+    if (i_row_valid) ctl_r[0] <= ctl;
+    for (int i = 1; i < CTL_DEPTH; i++) if (valid_r[i-1]) ctl_r[i] <= ctl_r[i-1];
   end
 
   // Exact logit difference, then FP32
@@ -102,14 +102,16 @@ module ty_attn_sm_max
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < SM_LANES; l++) begin
-      diff_r[l]    <= DIFF_W'(i_row.logit[l]) - DIFF_W'(i_ref.logit[l%MAX_H]);
-      diff_fp_r[l] <= fp_from_int(diff_r[l]);
+      if (i_row_valid) diff_r[l] <= DIFF_W'(i_row.logit[l]) - DIFF_W'(i_ref.logit[l%MAX_H]);
+      if (valid_r[0]) diff_fp_r[l] <= fp_from_int(diff_r[l]);
     end
   end
 
   // Scale, then the bias difference
   fp32_t [SM_LANES-1:0] scaled;
   fp32_t [SM_LANES-1:0] e;
+  logic  [SM_LANES-1:0] scaled_valid;
+  logic  [SM_LANES-1:0] e_valid;
 
   // Copy the head scales per lane, so each multiplier operand drives few
   // loads. The scales are fixed for a job, and its first logits arrive many
@@ -122,10 +124,13 @@ module ty_attn_sm_max
 
   for (genvar l = 0; l < SM_LANES; l++) begin : g_scale
     ty_fp_mul u_mul (
-        .i_clk(i_clk),
-        .i_a  (diff_fp_r[l]),
-        .i_b  (scale_r[l]),
-        .o_p  (scaled[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[1]),
+        .i_a    (diff_fp_r[l]),
+        .i_b    (scale_r[l]),
+        .o_valid(scaled_valid[l]),
+        .o_p    (scaled[l])
     );
   end
 
@@ -135,36 +140,53 @@ module ty_attn_sm_max
     fp32_t [SM_LANES-1:0]               key_bias_r;
     fp32_t [SM_LANES-1:0]               neg_ref_r;
     fp32_t [SM_LANES-1:0]               bias_diff;
+    logic  [SM_LANES-1:0]               bias_diff_valid;
 
     always_ff @(posedge i_clk) begin
-      off_r      <= i_row.off;
-      ref_bias_r <= i_ref.bias;
-      for (int l = 0; l < SM_LANES; l++) begin
-        key_bias_r[l] <= FP_ZERO;
-        if (i_bias_on && off_r[l/MAX_H] < OFFSET_W'(OFFSETS)) begin
-          key_bias_r[l] <= i_bias[off_r[l/MAX_H]][l%MAX_H];
+      if (i_row_valid) begin
+        off_r      <= i_row.off;
+        ref_bias_r <= i_ref.bias;
+      end
+      if (valid_r[0]) begin
+        for (int l = 0; l < SM_LANES; l++) begin
+          key_bias_r[l] <= FP_ZERO;
+          if (i_bias_on && off_r[l/MAX_H] < OFFSET_W'(OFFSETS)) begin
+            key_bias_r[l] <= i_bias[off_r[l/MAX_H]][l%MAX_H];
+          end
+          neg_ref_r[l] <= {~ref_bias_r[l%MAX_H][31], ref_bias_r[l%MAX_H][30:0]};
         end
-        neg_ref_r[l] <= {~ref_bias_r[l%MAX_H][31], ref_bias_r[l%MAX_H][30:0]};
       end
     end
 
     for (genvar l = 0; l < SM_LANES; l++) begin : g_diff
       ty_fp_add u_diff (
-          .i_clk(i_clk),
-          .i_a  (key_bias_r[l]),
-          .i_b  (neg_ref_r[l]),
-          .o_s  (bias_diff[l])
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(valid_r[1]),
+          .i_a    (key_bias_r[l]),
+          .i_b    (neg_ref_r[l]),
+          .o_valid(bias_diff_valid[l]),
+          .o_s    (bias_diff[l])
       );
 
       ty_fp_add u_sum (
-          .i_clk(i_clk),
-          .i_a  (scaled[l]),
-          .i_b  (bias_diff[l]),
-          .o_s  (e[l])
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(valid_r[DS_AT-1]),
+          .i_a    (scaled[l]),
+          .i_b    (bias_diff[l]),
+          .o_valid(e_valid[l]),
+          .o_s    (e[l])
       );
     end
+
+`ifndef SYNTHESIS
+    a_bias_diff_arrived :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[DS_AT-1] |-> &bias_diff_valid);
+`endif
   end else begin : g_no_bias
-    assign e = scaled;
+    assign e       = scaled;
+    assign e_valid = scaled_valid;
   end
 
   // Rows of e for pass 3
@@ -206,7 +228,8 @@ module ty_attn_sm_max
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // Largest e of each head
+  // Largest e of each head. This stage has no enable, because the compare
+  // fills the cycle and its inputs hold already.
   logic [MAX_H-1:0]       best_ok_r;
   logic [MAX_H-1:0][31:0] best_key_r;
 
@@ -282,8 +305,8 @@ module ty_attn_sm_max
   end
 
   always_ff @(posedge i_clk) begin
-    hold_r[0] <= result;
-    for (int i = 1; i < MAX_HOLD; i++) hold_r[i] <= hold_r[i-1];
+    if (tail_valid && tail.last) hold_r[0] <= result;
+    for (int i = 1; i < MAX_HOLD; i++) if (hold_valid_r[i-1]) hold_r[i] <= hold_r[i-1];
   end
 
   ty_fifo #(
@@ -322,6 +345,11 @@ module ty_attn_sm_max
   a_max_non_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tail_valid && tail.last |-> max_signs_ok);
+  // Lanes read the scaled and final values only in the cycle they arrive
+  a_scaled_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[DS_AT-1] |-> &scaled_valid);
+  a_e_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[E_AT-1] |-> &e_valid);
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     rows_used_r <= ROW_CNT_W'(EXPO_DEPTH));

@@ -116,8 +116,8 @@ module ty_attn_sm_ref
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_r[0] <= ctl;
-    for (int i = 1; i < CTL_DEPTH; i++) ctl_r[i] <= ctl_r[i-1];
+    if (i_group_valid) ctl_r[0] <= ctl;
+    for (int i = 1; i < CTL_DEPTH; i++) if (valid_r[i-1]) ctl_r[i] <= ctl_r[i-1];
   end
 
   // Logits, exact in FP32
@@ -125,16 +125,18 @@ module ty_attn_sm_ref
   fp32_t [SM_LANES-1:0] logit_fp_r;
 
   always_ff @(posedge i_clk) begin
-    logit_r[0] <= row.logit;
-    for (int i = 1; i < Z_AT; i++) logit_r[i] <= logit_r[i-1];
-    for (int l = 0; l < SM_LANES; l++) begin
-      logit_fp_r[l] <= fp_from_int(DIFF_W'(logit_r[0][l]));
+    if (i_group_valid) logit_r[0] <= row.logit;
+    for (int i = 1; i < Z_AT; i++) if (valid_r[i-1]) logit_r[i] <= logit_r[i-1];
+    if (valid_r[0]) begin
+      for (int l = 0; l < SM_LANES; l++) logit_fp_r[l] <= fp_from_int(DIFF_W'(logit_r[0][l]));
     end
   end
 
   // Scale, then the bias of the key
   fp32_t [SM_LANES-1:0] scaled;
   fp32_t [SM_LANES-1:0] z;
+  logic  [SM_LANES-1:0] scaled_valid;
+  logic  [SM_LANES-1:0] z_valid;
   fp32_t [SM_LANES-1:0] z_bias;
 
   // Copy the head scales per lane, so each multiplier operand drives few
@@ -148,10 +150,13 @@ module ty_attn_sm_ref
 
   for (genvar l = 0; l < SM_LANES; l++) begin : g_scale
     ty_fp_mul u_mul (
-        .i_clk(i_clk),
-        .i_a  (logit_fp_r[l]),
-        .i_b  (scale_r[l]),
-        .o_p  (scaled[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[1]),
+        .i_a    (logit_fp_r[l]),
+        .i_b    (scale_r[l]),
+        .o_valid(scaled_valid[l]),
+        .o_p    (scaled[l])
     );
   end
 
@@ -160,32 +165,39 @@ module ty_attn_sm_ref
     fp32_t [SM_LANES-1:0]               bias_r[Z_AT-1];
 
     always_ff @(posedge i_clk) begin
-      off_r <= row.off;
-      for (int l = 0; l < SM_LANES; l++) begin
-        bias_r[0][l] <= FP_ZERO;
-        if (i_bias_on && off_r[l/MAX_H] < OFFSET_W'(OFFSETS)) begin
-          bias_r[0][l] <= i_bias[off_r[l/MAX_H]][l%MAX_H];
+      if (i_group_valid) off_r <= row.off;
+      if (valid_r[0]) begin
+        for (int l = 0; l < SM_LANES; l++) begin
+          bias_r[0][l] <= FP_ZERO;
+          if (i_bias_on && off_r[l/MAX_H] < OFFSET_W'(OFFSETS)) begin
+            bias_r[0][l] <= i_bias[off_r[l/MAX_H]][l%MAX_H];
+          end
         end
       end
-      for (int i = 1; i < Z_AT - 1; i++) bias_r[i] <= bias_r[i-1];
+      for (int i = 1; i < Z_AT - 1; i++) if (valid_r[i]) bias_r[i] <= bias_r[i-1];
     end
 
     for (genvar l = 0; l < SM_LANES; l++) begin : g_add
       ty_fp_add u_add (
-          .i_clk(i_clk),
-          .i_a  (scaled[l]),
-          .i_b  (bias_r[ZS_AT-2][l]),
-          .o_s  (z[l])
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(valid_r[ZS_AT-1]),
+          .i_a    (scaled[l]),
+          .i_b    (bias_r[ZS_AT-2][l]),
+          .o_valid(z_valid[l]),
+          .o_s    (z[l])
       );
     end
 
     assign z_bias = bias_r[Z_AT-2];
   end else begin : g_no_bias
-    assign z      = scaled;
-    assign z_bias = '0;
+    assign z       = scaled;
+    assign z_valid = scaled_valid;
+    assign z_bias  = '0;
   end
 
-  // Best of the two keys of each head in the row
+  // Best of the two keys of each head in the row. This stage has no enable,
+  // because the compare fills the cycle and its inputs hold already.
   logic   [MAX_H-1:0]       best_ok_r;
   logic   [MAX_H-1:0][31:0] best_key_r;
   logit_t [MAX_H-1:0]       best_logit_r;
@@ -293,6 +305,11 @@ module ty_attn_sm_ref
   a_ref_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ref_used_r <= REF_W'(SM_QUERIES));
+  // Lanes read the scaled and biased values only in the cycle they arrive
+  a_scaled_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ZS_AT-1] |-> &scaled_valid);
+  a_z_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[Z_AT-1] |-> &z_valid);
   a_rows_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     issue |-> row_r < ROWS_W'(MAX_ROWS));

@@ -88,8 +88,8 @@ module ty_attn_sm_weight
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_r[0] <= ctl;
-    for (int i = 1; i < W_AT; i++) ctl_r[i] <= ctl_r[i-1];
+    if (i_row_valid) ctl_r[0] <= ctl;
+    for (int i = 1; i < W_AT; i++) if (valid_r[i-1]) ctl_r[i] <= ctl_r[i-1];
   end
 
   // Stage 1: operands
@@ -97,8 +97,10 @@ module ty_attn_sm_weight
   fp32_t [SM_LANES-1:0] recip_r;
 
   always_ff @(posedge i_clk) begin
-    prob_r <= i_row.value;
-    for (int l = 0; l < SM_LANES; l++) recip_r[l] <= i_recip.value[l%MAX_H];
+    if (i_row_valid) begin
+      prob_r <= i_row.value;
+      for (int l = 0; l < SM_LANES; l++) recip_r[l] <= i_recip.value[l%MAX_H];
+    end
   end
 
   // Stage 2: mantissa partial products and the shift
@@ -107,18 +109,20 @@ module ty_attn_sm_weight
   logic [SM_LANES-1:0]                                         zero_r;
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < SM_LANES; l++) begin
-      logic [23:0] man_p;
-      logic [23:0] man_r;
-      man_p = {1'b1, prob_r[l][22:0]};
-      man_r = {1'b1, recip_r[l][22:0]};
-      for (int j = 0; j < MUL_ROWS; j++) begin
-        for (int i = 0; i < MUL_COLS; i++) begin
-          part_r[l][j][i] <= man_p[COL_W*i+:COL_W] * man_r[ROW_W*j+:ROW_W];
+    if (valid_r[0]) begin
+      for (int l = 0; l < SM_LANES; l++) begin
+        logic [23:0] man_p;
+        logic [23:0] man_r;
+        man_p = {1'b1, prob_r[l][22:0]};
+        man_r = {1'b1, recip_r[l][22:0]};
+        for (int j = 0; j < MUL_ROWS; j++) begin
+          for (int i = 0; i < MUL_COLS; i++) begin
+            part_r[l][j][i] <= man_p[COL_W*i+:COL_W] * man_r[ROW_W*j+:ROW_W];
+          end
         end
+        shift_r[l] <= SHIFT_BASE - SHIFT_W'(prob_r[l][30:23]) - SHIFT_W'(recip_r[l][30:23]);
+        zero_r[l]  <= (prob_r[l][30:23] == '0) || !ctl_r[0].lane_ok[l];
       end
-      shift_r[l] <= SHIFT_BASE - SHIFT_W'(prob_r[l][30:23]) - SHIFT_W'(recip_r[l][30:23]);
-      zero_r[l]  <= (prob_r[l][30:23] == '0) || !ctl_r[0].lane_ok[l];
     end
   end
 
@@ -128,34 +132,38 @@ module ty_attn_sm_weight
   logic [SM_LANES-1:0]              zero_2r;
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < SM_LANES; l++) begin
-      logic [PROD_W-1:0] product;
-      product = '0;
-      for (int j = 0; j < MUL_ROWS; j++) begin
-        for (int i = 0; i < MUL_COLS; i++) begin
-          product = product + (PROD_W'(part_r[l][j][i]) << (COL_W * i + ROW_W * j));
+    if (valid_r[1]) begin
+      for (int l = 0; l < SM_LANES; l++) begin
+        logic [PROD_W-1:0] product;
+        product = '0;
+        for (int j = 0; j < MUL_ROWS; j++) begin
+          for (int i = 0; i < MUL_COLS; i++) begin
+            product = product + (PROD_W'(part_r[l][j][i]) << (COL_W * i + ROW_W * j));
+          end
         end
+        prod_r[l] <= product;
       end
-      prod_r[l] <= product;
+      shift_2r <= shift_r;
+      zero_2r  <= zero_r;
     end
-    shift_2r <= shift_r;
-    zero_2r  <= zero_r;
   end
 
   // Stage 4: round once to nearest even, saturate
   logic [SM_LANES-1:0][WEIGHT_W-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < SM_LANES; l++) begin
-      logic [PROD_W:0] kept;
-      logic            sticky;
-      logic [    17:0] rounded;
-      kept    = {1'b0, prod_r[l]} >> (shift_2r[l] - 1'b1);
-      sticky  = (prod_r[l] & ((PROD_W'(1) << (shift_2r[l] - 1'b1)) - 1'b1)) != '0;
-      rounded = 18'(kept >> 1) + 18'(kept[0] && (sticky || kept[1]));
-      if (zero_2r[l] || shift_2r[l] >= SHIFT_ZERO) weight_r[l] <= '0;
-      else if (rounded > 18'hffff) weight_r[l] <= 16'hffff;
-      else weight_r[l] <= rounded[WEIGHT_W-1:0];
+    if (valid_r[2]) begin
+      for (int l = 0; l < SM_LANES; l++) begin
+        logic [PROD_W:0] kept;
+        logic            sticky;
+        logic [    17:0] rounded;
+        kept    = {1'b0, prod_r[l]} >> (shift_2r[l] - 1'b1);
+        sticky  = (prod_r[l] & ((PROD_W'(1) << (shift_2r[l] - 1'b1)) - 1'b1)) != '0;
+        rounded = 18'(kept >> 1) + 18'(kept[0] && (sticky || kept[1]));
+        if (zero_2r[l] || shift_2r[l] >= SHIFT_ZERO) weight_r[l] <= '0;
+        else if (rounded > 18'hffff) weight_r[l] <= 16'hffff;
+        else weight_r[l] <= rounded[WEIGHT_W-1:0];
+      end
     end
   end
 

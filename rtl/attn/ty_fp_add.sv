@@ -5,8 +5,11 @@ module ty_fp_add
   import ty_attn_pkg::*;
 (
     input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  logic  i_valid,
     input  fp32_t i_a,
     input  fp32_t i_b,
+    output logic  o_valid,
     output fp32_t o_s
 );
 
@@ -15,6 +18,17 @@ module ty_fp_add
   localparam int unsigned EXT_W = 27;
   localparam int unsigned LZC_W = $clog2(EXT_W + 1);
   localparam int unsigned SHIFT_W = $clog2(EXT_W + 1);
+
+  // Track the stage valids. Data flops load only behind a valid, so idle
+  // lanes hold their value.
+  logic [FP_ADD_LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[FP_ADD_LAT-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[FP_ADD_LAT-1];
 
   // Stage 1: order by magnitude, exponent difference, coarse alignment
   logic                swap;
@@ -77,16 +91,18 @@ module ty_fp_add
   fp32_t               special_value_1r;
 
   always_ff @(posedge i_clk) begin
-    sign_1r          <= larger[31];
-    exp_1r           <= swap ? exp_b : exp_a;
-    man_larger_1r    <= {(larger[30:23] != '0), larger[22:0]};
-    coarse_1r        <= swap ? coarse_a : coarse_b;
-    shift_1r         <= swap ? shift_ba : shift_ab;
-    tail_1r          <= swap ? tail_a : tail_b;
-    subtract_1r      <= larger[31] ^ smaller[31];
-    both_neg_1r      <= larger[31] && smaller[31];
-    special_1r       <= special;
-    special_value_1r <= special_value;
+    if (i_valid) begin
+      sign_1r          <= larger[31];
+      exp_1r           <= swap ? exp_b : exp_a;
+      man_larger_1r    <= {(larger[30:23] != '0), larger[22:0]};
+      coarse_1r        <= swap ? coarse_a : coarse_b;
+      shift_1r         <= swap ? shift_ba : shift_ab;
+      tail_1r          <= swap ? tail_a : tail_b;
+      subtract_1r      <= larger[31] ^ smaller[31];
+      both_neg_1r      <= larger[31] && smaller[31];
+      special_1r       <= special;
+      special_value_1r <= special_value;
+    end
   end
 
   // Stage 2: align the smaller operand and add. The sticky bit compares the
@@ -110,12 +126,14 @@ module ty_fp_add
   fp32_t           special_value_2r;
 
   always_ff @(posedge i_clk) begin
-    sign_2r          <= sign_1r;
-    exp_2r           <= exp_1r;
-    sum_2r           <= sum;
-    both_neg_2r      <= both_neg_1r;
-    special_2r       <= special_1r;
-    special_value_2r <= special_value_1r;
+    if (valid_r[0]) begin
+      sign_2r          <= sign_1r;
+      exp_2r           <= exp_1r;
+      sum_2r           <= sum;
+      both_neg_2r      <= both_neg_1r;
+      special_2r       <= special_1r;
+      special_value_2r <= special_value_1r;
+    end
   end
 
   // Stage 3: count leading zeros and normalize
@@ -154,13 +172,15 @@ module ty_fp_add
   fp32_t                   special_value_3r;
 
   always_ff @(posedge i_clk) begin
-    sign_3r          <= sign_2r;
-    norm_3r          <= norm;
-    expo_3r          <= expo;
-    zero_3r          <= (sum_2r == '0);
-    both_neg_3r      <= both_neg_2r;
-    special_3r       <= special_2r;
-    special_value_3r <= special_value_2r;
+    if (valid_r[1]) begin
+      sign_3r          <= sign_2r;
+      norm_3r          <= norm;
+      expo_3r          <= expo;
+      zero_3r          <= (sum_2r == '0);
+      both_neg_3r      <= both_neg_2r;
+      special_3r       <= special_2r;
+      special_value_3r <= special_value_2r;
+    end
   end
 
   // Stage 4: round to nearest even
@@ -188,7 +208,7 @@ module ty_fp_add
   end
 
   always_ff @(posedge i_clk) begin
-    o_s <= result;
+    if (valid_r[2]) o_s <= result;
   end
 
 endmodule

@@ -6,10 +6,13 @@ module ty_fp_exp
   import ty_fp_tables_pkg::*;
 (
     input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  logic  i_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The argument is never positive, so its sign is ignored
     input  fp32_t i_a,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic  o_valid,
     output fp32_t o_p
 );
 
@@ -54,15 +57,28 @@ module ty_fp_exp
     end
   end
 
+  // Track the stage valids. Data flops load only behind a valid, so idle
+  // lanes hold their value.
+  logic [FP_EXP_LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[FP_EXP_LAT-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[FP_EXP_LAT-1];
+
   // Stage 1: operand
   logic [FIX_W-1:0] fixed_r;
   logic             flush_r;
   logic             nan_r;
 
   always_ff @(posedge i_clk) begin
-    fixed_r <= fixed;
-    flush_r <= flush && !(i_a[30:23] == '1 && i_a[22:0] != '0);
-    nan_r   <= (i_a[30:23] == '1) && (i_a[22:0] != '0);
+    if (i_valid) begin
+      fixed_r <= fixed;
+      flush_r <= flush && !(i_a[30:23] == '1 && i_a[22:0] != '0);
+      nan_r   <= (i_a[30:23] == '1) && (i_a[22:0] != '0);
+    end
   end
 
   // Stage 2: y = |a| log2(e), partial products of 13 by 18 bits
@@ -71,13 +87,15 @@ module ty_fp_exp
   logic                                        nan_2r;
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < Y_ROWS; j++) begin
-      for (int i = 0; i < Y_COLS; i++) begin
-        y_part_r[j][i] <= Y_PART_W'(fixed_r[Y_COL_W*i+:Y_COL_W] * LOG2E_PART[j]);
+    if (valid_r[0]) begin
+      for (int j = 0; j < Y_ROWS; j++) begin
+        for (int i = 0; i < Y_COLS; i++) begin
+          y_part_r[j][i] <= Y_PART_W'(fixed_r[Y_COL_W*i+:Y_COL_W] * LOG2E_PART[j]);
+        end
       end
+      flush_2r <= flush_r;
+      nan_2r   <= nan_r;
     end
-    flush_2r <= flush_r;
-    nan_2r   <= nan_r;
   end
 
   // Stage 3: y in Q8.32. Each partial product is cut below 2^-38 to
@@ -102,9 +120,11 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
-    flush_3r <= flush_2r;
-    nan_3r   <= nan_2r;
+    if (valid_r[1]) begin
+      y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
+      flush_3r <= flush_2r;
+      nan_3r   <= nan_2r;
+    end
   end
 
   // Stage 4: tables, 2^-y = 2^-whole coarse (1 - u) with u = delta + r slope
@@ -117,13 +137,15 @@ module ty_fp_exp
   logic        nan_4r;
 
   always_ff @(posedge i_clk) begin
-    coarse_r <= EXP_COARSE[y_r[31:25]];
-    delta_r  <= EXP_DELTA[y_r[24:18]];
-    slope_r  <= EXP_SLOPE[y_r[24:18]];
-    rest_r   <= y_r[17:0];
-    whole_r  <= y_r[39:32];
-    flush_4r <= flush_3r;
-    nan_4r   <= nan_3r;
+    if (valid_r[2]) begin
+      coarse_r <= EXP_COARSE[y_r[31:25]];
+      delta_r  <= EXP_DELTA[y_r[24:18]];
+      slope_r  <= EXP_SLOPE[y_r[24:18]];
+      rest_r   <= y_r[17:0];
+      whole_r  <= y_r[39:32];
+      flush_4r <= flush_3r;
+      nan_4r   <= nan_3r;
+    end
   end
 
   // Stage 5: linear term of the remainder, partial products
@@ -136,13 +158,15 @@ module ty_fp_exp
   logic        nan_5r;
 
   always_ff @(posedge i_clk) begin
-    linear_high_r <= rest_r[17:9] * slope_r;
-    linear_low_r  <= rest_r[8:0] * slope_r;
-    coarse_5r     <= coarse_r;
-    delta_5r      <= delta_r;
-    whole_5r      <= whole_r;
-    flush_5r      <= flush_4r;
-    nan_5r        <= nan_4r;
+    if (valid_r[3]) begin
+      linear_high_r <= rest_r[17:9] * slope_r;
+      linear_low_r  <= rest_r[8:0] * slope_r;
+      coarse_5r     <= coarse_r;
+      delta_5r      <= delta_r;
+      whole_5r      <= whole_r;
+      flush_5r      <= flush_4r;
+      nan_5r        <= nan_4r;
+    end
   end
 
   // Stage 6: u in Q0.32
@@ -159,11 +183,13 @@ module ty_fp_exp
   assign linear_sum = {linear_high_r, 9'b0} + 42'(linear_low_r);
 
   always_ff @(posedge i_clk) begin
-    u_r       <= delta_5r + 25'(linear_sum[41:24]);
-    coarse_6r <= coarse_5r;
-    whole_6r  <= whole_5r;
-    flush_6r  <= flush_5r;
-    nan_6r    <= nan_5r;
+    if (valid_r[4]) begin
+      u_r       <= delta_5r + 25'(linear_sum[41:24]);
+      coarse_6r <= coarse_5r;
+      whole_6r  <= whole_5r;
+      flush_6r  <= flush_5r;
+      nan_6r    <= nan_5r;
+    end
   end
 
   // Stage 7: coarse u, partial products of 13 by 9 bits on the top 26
@@ -178,15 +204,17 @@ module ty_fp_exp
   assign u_wide = (CU_ROWS * CU_ROW_W)'(u_r);
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < CU_ROWS; j++) begin
-      for (int i = 0; i < CU_COLS; i++) begin
-        cu_part_r[j][i] <= CU_PART_W'(coarse_6r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
+    if (valid_r[5]) begin
+      for (int j = 0; j < CU_ROWS; j++) begin
+        for (int i = 0; i < CU_COLS; i++) begin
+          cu_part_r[j][i] <= CU_PART_W'(coarse_6r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
+        end
       end
+      coarse_7r <= coarse_6r;
+      whole_7r  <= whole_6r;
+      flush_7r  <= flush_6r;
+      nan_7r    <= nan_6r;
     end
-    coarse_7r <= coarse_6r;
-    whole_7r  <= whole_6r;
-    flush_7r  <= flush_6r;
-    nan_7r    <= nan_6r;
   end
 
   // Stage 8: fraction = coarse - coarse u, in Q1.32. Each partial product
@@ -213,10 +241,12 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
-    whole_8r <= whole_7r;
-    flush_8r <= flush_7r;
-    nan_8r   <= nan_7r;
+    if (valid_r[6]) begin
+      frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
+      whole_8r <= whole_7r;
+      flush_8r <= flush_7r;
+      nan_8r   <= nan_7r;
+    end
   end
 
   // Stage 9: normalize, scale by 2^-whole
@@ -225,9 +255,11 @@ module ty_fp_exp
   logic     nan_9r;
 
   always_ff @(posedge i_clk) begin
-    norm_r   <= fp_norm_q32(frac_r, -$signed({2'b00, whole_8r}));
-    flush_9r <= flush_8r;
-    nan_9r   <= nan_8r;
+    if (valid_r[7]) begin
+      norm_r   <= fp_norm_q32(frac_r, -$signed({2'b00, whole_8r}));
+      flush_9r <= flush_8r;
+      nan_9r   <= nan_8r;
+    end
   end
 
   // Stage 10: round
@@ -240,7 +272,7 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    o_p <= result;
+    if (valid_r[8]) o_p <= result;
   end
 
 endmodule

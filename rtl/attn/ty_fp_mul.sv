@@ -5,8 +5,11 @@ module ty_fp_mul
   import ty_attn_pkg::*;
 (
     input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  logic  i_valid,
     input  fp32_t i_a,
     input  fp32_t i_b,
+    output logic  o_valid,
     output fp32_t o_p
 );
 
@@ -47,16 +50,29 @@ module ty_fp_mul
   assign man_a  = {1'b1, i_a[22:0]};
   assign man_b  = {1'b1, i_b[22:0]};
 
+  // Track the stage valids. Data flops load only behind a valid, so idle
+  // lanes hold their value.
+  logic [FP_MUL_LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[FP_MUL_LAT-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[FP_MUL_LAT-1];
+
   // Stage 1: partial products
   always_ff @(posedge i_clk) begin
-    sign_r <= i_a[31] ^ i_b[31];
-    expo_r <= {2'b00, i_a[30:23]} + {2'b00, i_b[30:23]};
-    zero_r <= zero_a || zero_b;
-    inf_r  <= inf_a || inf_b;
-    nan_r  <= nan_a || nan_b || (inf_a && zero_b) || (inf_b && zero_a);
-    for (int j = 0; j < MUL_ROWS; j++) begin
-      for (int i = 0; i < MUL_COLS; i++) begin
-        part_r[j][i] <= man_a[COL_W*i+:COL_W] * man_b[ROW_W*j+:ROW_W];
+    if (i_valid) begin
+      sign_r <= i_a[31] ^ i_b[31];
+      expo_r <= {2'b00, i_a[30:23]} + {2'b00, i_b[30:23]};
+      zero_r <= zero_a || zero_b;
+      inf_r  <= inf_a || inf_b;
+      nan_r  <= nan_a || nan_b || (inf_a && zero_b) || (inf_b && zero_a);
+      for (int j = 0; j < MUL_ROWS; j++) begin
+        for (int i = 0; i < MUL_COLS; i++) begin
+          part_r[j][i] <= man_a[COL_W*i+:COL_W] * man_b[ROW_W*j+:ROW_W];
+        end
       end
     end
   end
@@ -80,12 +96,14 @@ module ty_fp_mul
   end
 
   always_ff @(posedge i_clk) begin
-    sign_2r    <= sign_r;
-    expo_2r    <= expo_r;
-    zero_2r    <= zero_r;
-    inf_2r     <= inf_r;
-    nan_2r     <= nan_r;
-    product_2r <= product;
+    if (valid_r[0]) begin
+      sign_2r    <= sign_r;
+      expo_2r    <= expo_r;
+      zero_2r    <= zero_r;
+      inf_2r     <= inf_r;
+      nan_2r     <= nan_r;
+      product_2r <= product;
+    end
   end
 
   // Stage 3: normalize
@@ -118,14 +136,16 @@ module ty_fp_mul
   logic               nan_3r;
 
   always_ff @(posedge i_clk) begin
-    sign_3r      <= sign_2r;
-    expo_3r      <= expo;
-    keep_3r      <= keep;
-    round_bit_3r <= round_bit;
-    sticky_3r    <= sticky;
-    zero_3r      <= zero_2r;
-    inf_3r       <= inf_2r;
-    nan_3r       <= nan_2r;
+    if (valid_r[1]) begin
+      sign_3r      <= sign_2r;
+      expo_3r      <= expo;
+      keep_3r      <= keep;
+      round_bit_3r <= round_bit;
+      sticky_3r    <= sticky;
+      zero_3r      <= zero_2r;
+      inf_3r       <= inf_2r;
+      nan_3r       <= nan_2r;
+    end
   end
 
   // Stage 4: round to nearest even
@@ -148,7 +168,7 @@ module ty_fp_mul
   end
 
   always_ff @(posedge i_clk) begin
-    o_p <= result;
+    if (valid_r[2]) o_p <= result;
   end
 
 endmodule

@@ -6,7 +6,10 @@ module ty_fp_recip
   import ty_fp_tables_pkg::*;
 (
     input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  logic  i_valid,
     input  fp32_t i_x,
+    output logic  o_valid,
     output fp32_t o_r
 );
 
@@ -39,6 +42,17 @@ module ty_fp_recip
     else kind = RC_NORMAL;
   end
 
+  // Track the stage valids. Data flops load only behind a valid, so idle
+  // lanes hold their value.
+  logic [FP_RECIP_LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[FP_RECIP_LAT-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[FP_RECIP_LAT-1];
+
   // Stage 1: seed from the top eight mantissa bits
   logic        [23:0] man_r;
   logic        [16:0] seed_r;
@@ -47,11 +61,13 @@ module ty_fp_recip
   recip_case_e        kind_r;
 
   always_ff @(posedge i_clk) begin
-    man_r  <= {1'b1, i_x[22:0]};
-    seed_r <= RECIP_SEED[i_x[22:15]];
-    exp_r  <= i_x[30:23];
-    sign_r <= i_x[31];
-    kind_r <= kind;
+    if (i_valid) begin
+      man_r  <= {1'b1, i_x[22:0]};
+      seed_r <= RECIP_SEED[i_x[22:15]];
+      exp_r  <= i_x[30:23];
+      sign_r <= i_x[31];
+      kind_r <= kind;
+    end
   end
 
   // Stage 2: m y0, partial products of 12 by 9 bits
@@ -66,15 +82,17 @@ module ty_fp_recip
   recip_case_e                                           kind_2r;
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < MY_ROWS; j++) begin
-      for (int i = 0; i < MY_COLS; i++) begin
-        my_part_r[j][i] <= MY_PART_W'(man_r[MY_COL_W*i+:MY_COL_W] * seed_wide[MY_ROW_W*j+:MY_ROW_W]);
+    if (valid_r[0]) begin
+      for (int j = 0; j < MY_ROWS; j++) begin
+        for (int i = 0; i < MY_COLS; i++) begin
+          my_part_r[j][i] <= MY_PART_W'(man_r[MY_COL_W*i+:MY_COL_W] * seed_wide[MY_ROW_W*j+:MY_ROW_W]);
+        end
       end
+      seed_2r <= seed_r;
+      exp_2r  <= exp_r;
+      sign_2r <= sign_r;
+      kind_2r <= kind_r;
     end
-    seed_2r <= seed_r;
-    exp_2r  <= exp_r;
-    sign_2r <= sign_r;
-    kind_2r <= kind_r;
   end
 
   // Stage 3: error term d = 1 - m y0, in Q0.32
@@ -98,11 +116,13 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    err_r   <= err_full[32:7];
-    seed_3r <= seed_2r;
-    exp_3r  <= exp_2r;
-    sign_3r <= sign_2r;
-    kind_3r <= kind_2r;
+    if (valid_r[1]) begin
+      err_r   <= err_full[32:7];
+      seed_3r <= seed_2r;
+      exp_3r  <= exp_2r;
+      sign_3r <= sign_2r;
+      kind_3r <= kind_2r;
+    end
   end
 
   // Stage 4: d^2 from the top of d, partial products
@@ -118,13 +138,15 @@ module ty_fp_recip
   assign err_top = err_r[24:7];
 
   always_ff @(posedge i_clk) begin
-    square_high_r <= 27'(err_top) * 27'($signed(err_top[17:9]));
-    square_low_r  <= 28'(err_top) * 28'($signed({1'b0, err_top[8:0]}));
-    err_4r        <= err_r;
-    seed_4r       <= seed_3r;
-    exp_4r        <= exp_3r;
-    sign_4r       <= sign_3r;
-    kind_4r       <= kind_3r;
+    if (valid_r[2]) begin
+      square_high_r <= 27'(err_top) * 27'($signed(err_top[17:9]));
+      square_low_r  <= 28'(err_top) * 28'($signed({1'b0, err_top[8:0]}));
+      err_4r        <= err_r;
+      seed_4r       <= seed_3r;
+      exp_4r        <= exp_3r;
+      sign_4r       <= sign_3r;
+      kind_4r       <= kind_3r;
+    end
   end
 
   // Stage 5: e = d + d^2, since 1/m = y0 / (1 - d)
@@ -141,11 +163,13 @@ module ty_fp_recip
   assign square_full = (37'(square_high_r) <<< 9) + 37'(square_low_r);
 
   always_ff @(posedge i_clk) begin
-    sum_r   <= err_4r + 26'(square_full >>> 18);
-    seed_5r <= seed_4r;
-    exp_5r  <= exp_4r;
-    sign_5r <= sign_4r;
-    kind_5r <= kind_4r;
+    if (valid_r[3]) begin
+      sum_r   <= err_4r + 26'(square_full >>> 18);
+      seed_5r <= seed_4r;
+      exp_5r  <= exp_4r;
+      sign_5r <= sign_4r;
+      kind_5r <= kind_4r;
+    end
   end
 
   // Stage 6: y0 e, partial products of 13 by 9 bits, the upper half of e
@@ -161,22 +185,24 @@ module ty_fp_recip
   recip_case_e                                           kind_6r;
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < QY_ROWS; j++) begin
-      prod_part_r[j][0] <= QY_PART_W'($signed(
-          {1'b0, sum_r[QY_COL_W-1:0]}
-      )) * QY_PART_W'($signed(
-          {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
-      ));
-      prod_part_r[j][1] <= QY_PART_W'($signed(
-          sum_r[2*QY_COL_W-1:QY_COL_W]
-      )) * QY_PART_W'($signed(
-          {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
-      ));
+    if (valid_r[4]) begin
+      for (int j = 0; j < QY_ROWS; j++) begin
+        prod_part_r[j][0] <= QY_PART_W'($signed(
+            {1'b0, sum_r[QY_COL_W-1:0]}
+        )) * QY_PART_W'($signed(
+            {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
+        ));
+        prod_part_r[j][1] <= QY_PART_W'($signed(
+            sum_r[2*QY_COL_W-1:QY_COL_W]
+        )) * QY_PART_W'($signed(
+            {1'b0, seed_wide_5r[QY_ROW_W*j+:QY_ROW_W]}
+        ));
+      end
+      seed_6r <= seed_5r;
+      exp_6r  <= exp_5r;
+      sign_6r <= sign_5r;
+      kind_6r <= kind_5r;
     end
-    seed_6r <= seed_5r;
-    exp_6r  <= exp_5r;
-    sign_6r <= sign_5r;
-    kind_6r <= kind_5r;
   end
 
   // Stage 7: 1/m = y0 + y0 e, in Q1.32
@@ -199,10 +225,12 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    frac_r  <= quot_full[48:16];
-    exp_7r  <= exp_6r;
-    sign_7r <= sign_6r;
-    kind_7r <= kind_6r;
+    if (valid_r[5]) begin
+      frac_r  <= quot_full[48:16];
+      exp_7r  <= exp_6r;
+      sign_7r <= sign_6r;
+      kind_7r <= kind_6r;
+    end
   end
 
   // Stage 8: normalize
@@ -211,9 +239,11 @@ module ty_fp_recip
   recip_case_e kind_8r;
 
   always_ff @(posedge i_clk) begin
-    norm_r  <= fp_norm_q32(frac_r, 10'sd127 - $signed({2'b00, exp_7r}));
-    sign_8r <= sign_7r;
-    kind_8r <= kind_7r;
+    if (valid_r[6]) begin
+      norm_r  <= fp_norm_q32(frac_r, 10'sd127 - $signed({2'b00, exp_7r}));
+      sign_8r <= sign_7r;
+      kind_8r <= kind_7r;
+    end
   end
 
   // Stage 9: round
@@ -232,7 +262,7 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    o_r <= result;
+    if (valid_r[7]) o_r <= result;
   end
 
 endmodule

@@ -10,6 +10,14 @@ module tb_fp;
   localparam real FLUSH_EDGE = 1.1754943508222875e-38;
 
   logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        arith_valid = 1'b0;
+  logic        exp_valid = 1'b0;
+  logic        recip_valid = 1'b0;
+  logic        add_valid_out;
+  logic        mul_valid_out;
+  logic        exp_valid_out;
+  logic        recip_valid_out;
   logic [31:0] exp_in;
   logic [31:0] exp_out;
   logic [31:0] recip_in;
@@ -23,29 +31,41 @@ module tb_fp;
   always #1 clk = ~clk;
 
   ty_fp_add u_add (
-      .i_clk(clk),
-      .i_a  (add_a),
-      .i_b  (add_b),
-      .o_s  (add_out)
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(arith_valid),
+      .i_a    (add_a),
+      .i_b    (add_b),
+      .o_valid(add_valid_out),
+      .o_s    (add_out)
   );
 
   ty_fp_mul u_mul (
-      .i_clk(clk),
-      .i_a  (add_a),
-      .i_b  (add_b),
-      .o_p  (mul_out)
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(arith_valid),
+      .i_a    (add_a),
+      .i_b    (add_b),
+      .o_valid(mul_valid_out),
+      .o_p    (mul_out)
   );
 
   ty_fp_exp u_exp (
-      .i_clk(clk),
-      .i_a  (exp_in),
-      .o_p  (exp_out)
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(exp_valid),
+      .i_a    (exp_in),
+      .o_valid(exp_valid_out),
+      .o_p    (exp_out)
   );
 
   ty_fp_recip u_recip (
-      .i_clk(clk),
-      .i_x  (recip_in),
-      .o_r  (recip_out)
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(recip_valid),
+      .i_x    (recip_in),
+      .o_valid(recip_valid_out),
+      .o_r    (recip_out)
   );
 
   int unsigned        count = 200000;
@@ -206,6 +226,7 @@ module tb_fp;
     int unsigned products;
     arith_errors = 0;
     products     = 0;
+    arith_valid  = 1'b1;
     for (int unsigned c = 0; c < count + ARITH_LATENCY; c++) begin
       add_a = random_operand();
       add_b = random_operand();
@@ -257,16 +278,39 @@ module tb_fp;
       b_pipe[0] = add_b;
     end
     $display("tb_fp: %0d sums and %0d products checked, %0d wrong", count, products, arith_errors);
+
+    // Drain, then drive random operands with no valid and expect both outputs held
+    arith_valid = 1'b0;
+    repeat (ARITH_LATENCY) @(negedge clk);
+    begin
+      logic [31:0] add_held;
+      logic [31:0] mul_held;
+      add_held = add_out;
+      mul_held = mul_out;
+      for (int c = 0; c < 64; c++) begin
+        add_a = $urandom;
+        add_b = $urandom;
+        @(negedge clk);
+        if (add_out !== add_held || mul_out !== mul_held || add_valid_out || mul_valid_out) begin
+          arith_errors++;
+          $display("FAIL idle add and multiply outputs moved: %h %h, valids %b %b", add_out,
+                   mul_out, add_valid_out, mul_valid_out);
+        end
+      end
+    end
+    $display("tb_fp: idle add and multiply outputs checked for 64 cycles");
     errors += arith_errors;
   endtask
 
   // Drive every argument and check each result at the unit's latency
   initial begin
-    logic        [31:0] exp_pipe  [  EXP_LATENCY];
-    logic        [31:0] recip_pipe[RECIP_LATENCY];
-    logic               exp_live  [  EXP_LATENCY];
-    logic               recip_live[RECIP_LATENCY];
+    logic        [31:0] exp_pipe       [  EXP_LATENCY];
+    logic        [31:0] recip_pipe     [RECIP_LATENCY];
+    logic               exp_live       [  EXP_LATENCY];
+    logic               recip_live     [RECIP_LATENCY];
     int unsigned        cycles;
+    int unsigned        exp_next;
+    int unsigned        recip_next;
     // Sums and products share one operand pipe
     if (ty_attn_pkg::FP_MUL_LAT != ARITH_LATENCY)
       $error("tb_fp: add and multiply latencies differ");
@@ -278,13 +322,43 @@ module tb_fp;
              recip_args.size());
     foreach (exp_live[i]) exp_live[i] = 1'b0;
     foreach (recip_live[i]) recip_live[i] = 1'b0;
+    exp_next   = 0;
+    recip_next = 0;
+    repeat (2) @(negedge clk);
+    rst_n  = 1'b1;
+
+    // Every seventh cycle issues nothing and drives random operands, which
+    // the outputs must not follow
     cycles = (exp_args.size() > recip_args.size()) ? exp_args.size() : recip_args.size();
-    for (int unsigned c = 0; c < cycles + EXP_LATENCY + 1; c++) begin
-      exp_in   = (c < exp_args.size()) ? exp_args[c] : 32'h0;
-      recip_in = (c < recip_args.size()) ? recip_args[c] : 32'h3f80_0000;
+    cycles = cycles + cycles / 6 + EXP_LATENCY + 1;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      logic [31:0] exp_held;
+      logic [31:0] recip_held;
+      logic        idle;
+      idle        = (c % 7 == 3);
+      exp_valid   = !idle && (exp_next < exp_args.size());
+      recip_valid = !idle && (recip_next < recip_args.size());
+      exp_in      = exp_valid ? exp_args[exp_next] : $urandom;
+      recip_in    = recip_valid ? recip_args[recip_next] : $urandom;
+      exp_held    = exp_out;
+      recip_held  = recip_out;
       @(negedge clk);
+      if (exp_valid_out !== exp_live[EXP_LATENCY-2] || recip_valid_out !== recip_live[RECIP_LATENCY-2]) begin
+        errors++;
+        $display("FAIL cycle %0d: output valids %b %b, expected %b %b", c, exp_valid_out,
+                 recip_valid_out, exp_live[EXP_LATENCY-2], recip_live[RECIP_LATENCY-2]);
+      end
       if (exp_live[EXP_LATENCY-2]) check_exp(exp_pipe[EXP_LATENCY-2], exp_out);
+      else if (exp_out !== exp_held) begin
+        errors++;
+        $display("FAIL cycle %0d: idle exp output moved from %h to %h", c, exp_held, exp_out);
+      end
       if (recip_live[RECIP_LATENCY-2]) check_recip(recip_pipe[RECIP_LATENCY-2], recip_out);
+      else if (recip_out !== recip_held) begin
+        errors++;
+        $display("FAIL cycle %0d: idle reciprocal output moved from %h to %h", c, recip_held,
+                 recip_out);
+      end
       for (int i = EXP_LATENCY - 1; i > 0; i--) begin
         exp_pipe[i] = exp_pipe[i-1];
         exp_live[i] = exp_live[i-1];
@@ -294,10 +368,18 @@ module tb_fp;
         recip_live[i] = recip_live[i-1];
       end
       exp_pipe[0]   = exp_in;
-      exp_live[0]   = (c < exp_args.size());
+      exp_live[0]   = exp_valid;
       recip_pipe[0] = recip_in;
-      recip_live[0] = (c < recip_args.size());
+      recip_live[0] = recip_valid;
+      if (exp_valid) exp_next++;
+      if (recip_valid) recip_next++;
       if (c % 100000 == 0) $display("tb_fp: cycle %0d", c);
+    end
+    exp_valid   = 1'b0;
+    recip_valid = 1'b0;
+    if (exp_next != exp_args.size() || recip_next != recip_args.size()) begin
+      errors++;
+      $display("FAIL only %0d exp and %0d reciprocal arguments issued", exp_next, recip_next);
     end
     check_arith();
     $display("tb_fp: exp worst %0.3f ulp at %h (%g)", exp_worst, exp_worst_in, to_real(exp_worst_in
