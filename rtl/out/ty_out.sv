@@ -215,68 +215,83 @@ module ty_out
     end
   end
 
-  // Conversion pipeline, not reset
+  // Conversion pipeline, not reset. Each stage loads only behind its valid,
+  // so the lanes hold between beats.
   always_ff @(posedge i_clk) begin
-    abs_side_r.first <= i_res.first;
-    abs_side_r.last  <= i_res.last;
-    abs_side_r.wsum  <= i_res.wsum;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      logic signed [ACC_W-1:0] acc;
-      logic                    beyond;
-      acc    = i_res.acc[lane];
-      beyond = (8'({res_beat, LANE_IDX_W'(lane)}) >= channels);
-      abs_r[lane].sign <= acc[ACC_W-1] ^ scale_sign_r;
-      abs_r[lane].zero <= (acc == '0) || beyond;
-      abs_r[lane].mag  <= acc[ACC_W-1] ? MAG_W'(-acc) : MAG_W'(acc);
+    if (res_take) begin
+      abs_side_r.first <= i_res.first;
+      abs_side_r.last  <= i_res.last;
+      abs_side_r.wsum  <= i_res.wsum;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        logic signed [ACC_W-1:0] acc;
+        logic                    beyond;
+        acc    = i_res.acc[lane];
+        beyond = (8'({res_beat, LANE_IDX_W'(lane)}) >= channels);
+        abs_r[lane].sign <= acc[ACC_W-1] ^ scale_sign_r;
+        abs_r[lane].zero <= (acc == '0) || beyond;
+        abs_r[lane].mag  <= acc[ACC_W-1] ? MAG_W'(-acc) : MAG_W'(acc);
+      end
     end
 
-    partial_side_r <= abs_side_r;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      partial_r[lane].sign <= abs_r[lane].sign;
-      partial_r[lane].zero <= abs_r[lane].zero;
-      partial_r[lane].sum_row <= partial_sum[lane];
-      partial_r[lane].carry_row <= partial_carry[lane];
+    if (abs_valid_r) begin
+      partial_side_r <= abs_side_r;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        partial_r[lane].sign <= abs_r[lane].sign;
+        partial_r[lane].zero <= abs_r[lane].zero;
+        partial_r[lane].sum_row <= partial_sum[lane];
+        partial_r[lane].carry_row <= partial_carry[lane];
+      end
     end
 
     // Resolve the carries in two halves, low half first
-    split_side_r <= partial_side_r;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      split_r[lane].sign       <= partial_r[lane].sign;
-      split_r[lane].zero       <= partial_r[lane].zero;
-      split_r[lane].low_carry  <= low_nxt[lane][LOW_W];
-      split_r[lane].low        <= low_nxt[lane][LOW_W-1:0];
-      split_r[lane].high_sum   <= partial_r[lane].sum_row[PRODUCT_W-1:LOW_W];
-      split_r[lane].high_carry <= partial_r[lane].carry_row[PRODUCT_W-1:LOW_W];
+    if (partial_valid_r) begin
+      split_side_r <= partial_side_r;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        split_r[lane].sign       <= partial_r[lane].sign;
+        split_r[lane].zero       <= partial_r[lane].zero;
+        split_r[lane].low_carry  <= low_nxt[lane][LOW_W];
+        split_r[lane].low        <= low_nxt[lane][LOW_W-1:0];
+        split_r[lane].high_sum   <= partial_r[lane].sum_row[PRODUCT_W-1:LOW_W];
+        split_r[lane].high_carry <= partial_r[lane].carry_row[PRODUCT_W-1:LOW_W];
+      end
     end
 
-    product_side_r <= split_side_r;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      product_r[lane].sign <= split_r[lane].sign;
-      product_r[lane].zero <= split_r[lane].zero;
-      product_r[lane].exact <= {
-        split_r[lane].high_sum + split_r[lane].high_carry + HIGH_W'(split_r[lane].low_carry),
-        split_r[lane].low
-      };
+    if (split_valid_r) begin
+      product_side_r <= split_side_r;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        product_r[lane].sign <= split_r[lane].sign;
+        product_r[lane].zero <= split_r[lane].zero;
+        product_r[lane].exact <= {
+          split_r[lane].high_sum + split_r[lane].high_carry + HIGH_W'(split_r[lane].low_carry),
+          split_r[lane].low
+        };
+      end
     end
 
-    count_side_r <= product_side_r;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      count_r[lane].sign  <= product_r[lane].sign;
-      count_r[lane].zero  <= product_r[lane].zero;
-      count_r[lane].lead  <= lead_nxt[lane];
-      count_r[lane].exact <= product_r[lane].exact;
+    if (product_valid_r) begin
+      count_side_r <= product_side_r;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        count_r[lane].sign  <= product_r[lane].sign;
+        count_r[lane].zero  <= product_r[lane].zero;
+        count_r[lane].lead  <= lead_nxt[lane];
+        count_r[lane].exact <= product_r[lane].exact;
+      end
     end
 
-    norm_side_r <= count_side_r;
-    for (int lane = 0; lane < VALUE_LANES; lane++) begin
-      norm_r[lane].sign <= count_r[lane].sign;
-      norm_r[lane].zero <= count_r[lane].zero;
-      norm_r[lane].lead <= count_r[lane].lead;
-      norm_r[lane].norm <= count_r[lane].exact << count_r[lane].lead;
+    if (count_valid_r) begin
+      norm_side_r <= count_side_r;
+      for (int lane = 0; lane < VALUE_LANES; lane++) begin
+        norm_r[lane].sign <= count_r[lane].sign;
+        norm_r[lane].zero <= count_r[lane].zero;
+        norm_r[lane].lead <= count_r[lane].lead;
+        norm_r[lane].norm <= count_r[lane].exact << count_r[lane].lead;
+      end
     end
 
-    round_r.side <= norm_side_r;
-    round_r.data <= bf16_nxt;
+    if (norm_valid_r) begin
+      round_r.side <= norm_side_r;
+      round_r.data <= bf16_nxt;
+    end
   end
 
   // Converted beats wait for their record
