@@ -146,18 +146,22 @@ module ty_dist
     end
   end
 
-  // Stage data, not reset
+  // Stage data, not reset. Only the first stage waits for a valid. The later
+  // stages compute from held values, so they hold as well, and the stall
+  // enable does not gain a gate on its large fan-out.
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance && in_valid) begin
       diff_head_r.qidx   <= in_blk.query.qidx;
       diff_head_r.first  <= in_blk.first;
       diff_head_r.last   <= in_blk.last;
       diff_head_r.capped <= in_blk.capped;
       diff_r             <= diff_nxt;
-      square_head_r      <= diff_head_r;
-      square_r           <= square_nxt;
-      sum_head_r         <= square_head_r;
-      sum_r              <= sum_nxt;
+    end
+    if (advance) begin
+      square_head_r <= diff_head_r;
+      square_r      <= square_nxt;
+      sum_head_r    <= square_head_r;
+      sum_r         <= sum_nxt;
     end
   end
 
