@@ -250,8 +250,11 @@ module ty_kvc
       .o_cand       (o_cand)
   );
 
-  // Selections, kept from the K gather until the V gather
+  // Selections, kept from the K gather until the V gather. The store holds
+  // no offsets, so that its 11 entries stay in flops.
   gather_job_t sel_job;
+  kept_job_t   store_in;
+  kept_job_t   store_out;
   gather_job_t kept_job;
   logic        k_job_ready;
   logic        v_job_ready;
@@ -268,11 +271,25 @@ module ty_kvc
     end
   end
 
+  always_comb begin
+    store_in.qidx  = sel_job.qidx;
+    store_in.n_sel = sel_job.n_sel;
+    kept_job.qidx  = store_out.qidx;
+    kept_job.n_sel = store_out.n_sel;
+    for (int j = 0; j < MAX_K; j++) begin
+      store_in.ent[j].slot = sel_job.ent[j].slot;
+      store_in.ent[j].pos  = sel_job.ent[j].pos;
+      kept_job.ent[j].slot = store_out.ent[j].slot;
+      kept_job.ent[j].pos  = store_out.ent[j].pos;
+      kept_job.ent[j].off  = '0;
+    end
+  end
+
   assign sel_ready  = k_job_ready && store_room;
   assign vreq_ready = v_job_ready && store_valid;
 
   ty_fifo #(
-      .DATA_W($bits(gather_job_t)),
+      .DATA_W($bits(kept_job_t)),
       .DEPTH (SEL_STORE_DEPTH)
   ) u_sel_store (
       .i_clk(i_clk),
@@ -280,10 +297,10 @@ module ty_kvc
       .i_flush(clear),
       .i_valid(i_sel_valid && o_sel_ready),
       .o_ready(store_room),
-      .i_data(sel_job),
+      .i_data(store_in),
       .o_valid(store_valid),
       .i_ready(i_vreq_valid && o_vreq_ready),
-      .o_data(kept_job),
+      .o_data(store_out),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count()  // occupancy is not needed
       /* verilator lint_on PINCONNECTEMPTY */

@@ -37,7 +37,7 @@ package ty_kvc_pkg;
   localparam int unsigned KV_ROW_W = $clog2(KV_ROWS);
   localparam int unsigned COORD_HALVES = 2;
   localparam int unsigned ROW_BITS = 2 * AXI_DATA_W;
-  localparam int unsigned SEL_STORE_DEPTH = 8;
+  localparam int unsigned SEL_STORE_DEPTH = 11;
   localparam int unsigned BEAT_CNT_W = 6;
 
   // Bank halves of a point
@@ -99,6 +99,18 @@ package ty_kvc_pkg;
     logic [SEL_CNT_W-1:0]    n_sel;
     gather_ent_t [MAX_K-1:0] ent;
   } gather_job_t;
+
+  // Selection kept for the V gather, which needs no offsets
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [PAGE_POS_W-1:0] pos;
+  } kept_ent_t;
+
+  typedef struct packed {
+    query_idx_t            qidx;
+    logic [SEL_CNT_W-1:0]  n_sel;
+    kept_ent_t [MAX_K-1:0] ent;
+  } kept_job_t;
 
   // Query waiting for its candidates
   typedef struct packed {

@@ -641,7 +641,8 @@ module tb_kvc;
                  p.page[next],
                  p.pos[next]
                  ));
-          if (beat.off[i] != OFFSET_W'(p.off[next]))
+          // V beats carry no offsets, because only the K staging keeps them
+          if (beat.off[i] != (value ? '0 : OFFSET_W'(p.off[next])))
             fail($sformatf("%s offset of query %0d point %0d wrong", name, p.qidx, next));
           next++;
         end
