@@ -71,9 +71,9 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Query rate at k = 16, C = 64 | 16 cycles a query | 15.56 | make test (target_rate) |
+| Query rate at k = 16, C = 64 | 16 cycles a query | 14.93 | make test (target_rate) |
 | Page fetches over distinct pages | at most 1.5 | 1.07 | make test (target_rate) |
-| MAC lanes busy at k = 32, C = 64 | at least 75 % | 81.5 % | make test (target_mac) |
+| MAC lanes busy at k = 32, C = 64 | at least 75 % | 82.2 % | make test (target_mac) |
 | Outputs within 1 BF16 ulp | at least 99.5 % | 99.60 % (k = 16), 99.58 % (k = 32) | make test (accuracy) |
 | Largest output error | 2 ulp | 43.5 ulp | make test (accuracy) |
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
