@@ -192,3 +192,57 @@ the specification before the affected unit was written.
        write. RESUME goes on with the next one, and software requeues a job
        to retry it.
      - ring_resume and ring_status_slverr.
+
+Selection store review
+----------------------
+
+The selection store between the K gather and the V request grew from 8 to
+11 entries and lost its offsets. The change was reviewed from the
+requirements and the description of the cache and the attention datapath
+alone. Each finding is settled below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-SS1
+     - A query with fewer than k points, or none, leaves stale slots in the
+       unused lanes of its entry, and the V gather may wait on a slot that is
+       never ready again.
+     - Hang (description)
+     - None needed in the design. Each entry keeps the number selected, the
+       gather reads only that many points, and every query pushes an entry.
+       The description now says so.
+     - attn_isolated (fewer than k and no candidate)
+   * - DR-SS2
+     - An empty query completes its K buffer ahead of an older one, Q.K runs
+       it first, and its value request pops the older query's entry.
+     - Data corruption (description)
+     - None needed in the design. Q.K issues from the oldest K buffer only,
+       each entry keeps the query index, and the assertion a_vreq_oldest
+       checks it at every value request. The description now says so.
+     - attn_isolated, attn_equal and every attention test with assertions
+       on
+   * - DR-SS3
+     - A flush with entries in the store leaves a stale selection for the
+       next job.
+     - Hang (description)
+     - None needed in the design. A flush or a job start clears the store
+       with the rest of the cache. The description now says so.
+     - Cache unit test (flush in mid-traffic), ring_abort
+   * - DR-SS4
+     - The description did not say when an entry is pushed and popped, who
+       stalls on a full store, or how the depth of 11 follows from the
+       latency.
+     - Unclear description
+     - The description now gives the push, pop and stall rules. The depth was
+       set by measurement (target_rate_ground ran at 15.59 cycles a query with
+       8 entries and 13.98 with 11, and 16 entries gave the same as 11)
+       rather than from a latency sum.
+     - target_rate_ground, target_rate_boxes (make test)
+
