@@ -124,12 +124,76 @@ module fv_lru
 `endif
   end
 
+  // Invariants that make the proof inductive: the list is one ring through the sentinel that
+  // holds exactly the linked slots, every slot is in one place, and queued unlinks are pinned
+  localparam int unsigned NODES = KVC_SLOTS + 1;
+
+  logic [NODES-1:0][NODE_W-1:0]               next_links;
+  logic [NODES-1:0][NODE_W-1:0]               prev_links;
+  logic [1:0][2:0]                            q_count;
+  logic [1:0][1:0]                            q_rd;
+  logic [1:0][1:0]                            q_wr;
+  logic [1:0][UNLINK_DEPTH-1:0][SLOT_W-1:0]   q_mem;
+  slot_vec_t                                  listable;
+  slot_vec_t                                  shape_free;
+  slot_vec_t                                  queued;
+  logic                                       shape_ok;
+
+  for (genvar n = 0; n < NODES; n++) begin : g_node
+    assign next_links[n] = u_dut.next_r[n];
+    assign prev_links[n] = u_dut.prev_r[n];
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_queue
+    assign q_count[i] = u_dut.g_unlink[i].u_unlink.count_r;
+    assign q_rd[i]    = u_dut.g_unlink[i].u_unlink.rd_ptr_r;
+    assign q_wr[i]    = u_dut.g_unlink[i].u_unlink.wr_ptr_r;
+    for (genvar m = 0; m < UNLINK_DEPTH; m++) begin : g_entry
+      assign q_mem[i][m] = u_dut.g_unlink[i].u_unlink.mem_r[m];
+    end
+  end
+
+  fv_lru_shape u_shape (
+    .i_next       (next_links),
+    .i_prev       (prev_links),
+    .i_linked     (u_dut.linked_r),
+    .i_listed     (u_dut.listed_r),
+    .i_head_hot   (u_dut.head_hot_r),
+    .i_tail_hot   (u_dut.tail_hot_r),
+    .i_empty      (u_dut.empty_r),
+    .i_link_valid (u_dut.link_valid_r),
+    .i_link_slot  (u_dut.link_slot_r),
+    .i_link_hot   (u_dut.link_hot_r),
+    .i_front_valid(front_valid),
+    .i_front_slot (front_slot),
+    .i_q_count    (q_count),
+    .i_q_rd       (q_rd),
+    .i_q_wr       (q_wr),
+    .i_q_mem      (q_mem),
+    .i_unlink_valid(u_dut.unlink_next_valid_r),
+    .i_unlink_slot(u_dut.unlink_next_r),
+    .i_unlink_hot (u_dut.unlink_hot_r),
+    .o_listable   (listable),
+    .o_free       (shape_free),
+    .o_queued     (queued),
+    .o_ok         (shape_ok)
+  );
+
+`ifndef BOUNDED
+  h_shape :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (shape_ok && linked_r == listable && (queued & ~pinned_r) == '0));
+`endif
+
 `ifndef FORMAL
   // The same properties as concurrent assertions
   s_free_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free == ~pinned_r);
   s_front_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front_valid[1] |-> front_valid[0]);
+  s_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shape_ok && linked_r == listable && (queued & ~pinned_r) == '0);
   s_front_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &front_valid |-> front_slot[0] != front_slot[1]);
