@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -22,21 +23,36 @@ PROOFS = [
     ("skid", "fv_queue.sby", "skid"),
     ("cmd", "fv_cmd.sby", "proof"),
     ("cmd_ready_early", "fv_cmd.sby", "ready_early"),
+    ("axi_rd", "fv_axi_rd.sby", ""),
     ("axi_wr_account", "fv_axi_wr.sby", "account"),
     ("axi_wr_order", "fv_axi_wr.sby", "order"),
-    ("lru", "fv_lru.sby", ""),
+    ("lru", "fv_lru.sby", "prove4"),
+    ("lru_8", "fv_lru.sby", "bmc8"),
+    ("kvc_tags", "fv_kvc_tags.sby", ""),
 ]
 
 # Simulations of the harnesses: name, file list, top, seed
 SIMS = [
     ("sim_queue", "dv/formal/fv_sim.f", "fv_queue_tb", 1),
+    ("sim_axi_rd", "dv/formal/fv_sim.f", "fv_axi_rd_tb", 1),
     ("sim_axi_wr", "dv/formal/fv_sim.f", "fv_axi_wr_tb", 1),
     ("sim_cmd", "dv/formal/fv_sim.f", "fv_cmd_tb", 1),
+    ("sim_lru", "dv/formal/fv_sim.f", "fv_lru_tb", 1),
+    ("sim_kvc_tags", "dv/formal/fv_sim.f", "fv_kvc_tags_tb", 1),
 ]
 
-# The release list is proved with 8 cache slots, from a copy of the package
+# The cache proofs run on copies of the package with fewer slots, and the tag proof also with
+# 4-bit page numbers: folder, replacements
 SLOTS_LINE = "localparam int unsigned KVC_SLOTS = 128;"
-SLOTS_SMALL = "localparam int unsigned KVC_SLOTS = 8;"
+PAGE_LINE = "localparam int unsigned PAGE_W = 16;"
+REDUCED = [
+    ("slots8", [(SLOTS_LINE, "localparam int unsigned KVC_SLOTS = 8;")]),
+    ("slots4", [(SLOTS_LINE, "localparam int unsigned KVC_SLOTS = 4;"),
+                (PAGE_LINE, "localparam int unsigned PAGE_W = 4;")]),
+]
+
+# Wall-clock limit of one check, in seconds
+TIMEOUT = 480
 
 # Checks whose failure is a listed known issue
 KNOWN = {}
@@ -48,12 +64,16 @@ def run_proof(proof, timeout):
     log_path = BUILD / f"{name}.log"
     start = time.time()
     with open(log_path, "w") as log:
+        # Run the prover in its own process group, so a time-out also ends the solvers it started
+        step = subprocess.Popen(["sby", "-f", sby, *([task] if task else []), "-d", str(work)],
+                                cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
-            step = subprocess.run(["sby", "-f", sby, *([task] if task else []), "-d", str(work)],
-                                  cwd=HERE,
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            step.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            return name, "TIMEOUT", "wall-clock time-out", time.time() - start
+            os.killpg(step.pid, signal.SIGTERM)
+            step.wait()
+            return name, "TIMEOUT", f"wall-clock time-out after {timeout} s", time.time() - start
     text = log_path.read_text(errors="replace")
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done[-1][0] if done else "ERROR"
@@ -87,19 +107,23 @@ def run_sim(sim, timeout):
 
 def reduce_package():
     text = (ROOT / "rtl" / "pkg" / "ty_pta_pkg.sv").read_text()
-    if text.count(SLOTS_LINE) != 1:
-        raise SystemExit(f"cannot reduce the slot count: '{SLOTS_LINE}' not found once")
-    gen = BUILD / "gen"
-    gen.mkdir(parents=True, exist_ok=True)
-    (gen / "ty_pta_pkg.sv").write_text(text.replace(SLOTS_LINE, SLOTS_SMALL))
-    print(f"package with 8 cache slots written to {gen.relative_to(ROOT)}", flush=True)
+    for folder, changes in REDUCED:
+        reduced = text
+        for line, small in changes:
+            if reduced.count(line) != 1:
+                raise SystemExit(f"cannot reduce the package: '{line}' not found once")
+            reduced = reduced.replace(line, small)
+        gen = BUILD / "gen" / folder
+        gen.mkdir(parents=True, exist_ok=True)
+        (gen / "ty_pta_pkg.sv").write_text(reduced)
+        print(f"reduced package written to {gen.relative_to(ROOT)}", flush=True)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", action="append", default=[], help="run checks matching a pattern")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=TIMEOUT)
     args = parser.parse_args()
 
     BUILD.mkdir(parents=True, exist_ok=True)
