@@ -303,7 +303,149 @@ module fv_axi_wr
 `endif
 
 `ifndef FORMAL
+  // Check the layout of the unit's counters, queues and buffer against the harness counts in
+  // simulation only. In the prover they made the bounded runs several times slower, and the
+  // induction step with them did not finish.
+  localparam int unsigned BUF_DEPTH = 3 * WR_MAX_BEATS;
+  localparam int unsigned BUF_PTR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned FILL_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned AWQ_DEPTH = 4;
+  localparam int unsigned BURST_W = CLIENT_W + AXI_ADDR_W + AXI_LEN_W;
+  localparam int unsigned MAX_OUTSTANDING = 32;
+
+  logic [BUF_DEPTH-1:0]                  buf_last;
+  logic [REQ_DEPTH-1:0][BURST_W-1:0]     req_mem;
+  logic [AWQ_DEPTH-1:0][BURST_W-1:0]     awq_mem;
+  logic                                  account_ok;
+  logic                                  buffer_ok;
+
+  for (genvar k = 0; k < BUF_DEPTH; k++) begin : g_buf
+    assign buf_last[k] = u_dut.buf_r[k].last;
+  end
+  for (genvar k = 0; k < REQ_DEPTH; k++) begin : g_req
+    assign req_mem[k] = u_dut.u_req_q.mem_r[k];
+  end
+  for (genvar k = 0; k < AWQ_DEPTH; k++) begin : g_awq
+    assign awq_mem[k] = u_dut.u_aw_q.mem_r[k];
+  end
+
+  // Entry at an offset below twice the depth from a pointer, wrapping as the unit does
+  function automatic logic [BUF_PTR_W-1:0] buf_at(logic [BUF_PTR_W-1:0] base,
+                                                  logic [FILL_W+1:0] offset);
+    logic [FILL_W+1:0] sum;
+    sum = (FILL_W + 2)'(base) + offset;
+    if (sum >= (FILL_W + 2)'(2 * BUF_DEPTH)) sum -= (FILL_W + 2)'(2 * BUF_DEPTH);
+    else if (sum >= (FILL_W + 2)'(BUF_DEPTH)) sum -= (FILL_W + 2)'(BUF_DEPTH);
+    return BUF_PTR_W'(sum);
+  endfunction
+
+  always_comb begin
+    logic [WR_CLIENTS-1:0][CNT_W-1:0] in_queues;
+    logic [CNT_W+1:0]                 issued_sum;
+    logic [FILL_W+1:0]                req_beats;
+    logic [FILL_W+1:0]                awq_beats;
+    logic [FILL_W+1:0]                offset;
+    logic [CNT_W-1:0]                 lasts;
+    logic [BURST_W-1:0]               entry;
+    logic [AXI_LEN_W-1:0]             len;
+
+    // Bursts of each client waiting in the two queues
+    in_queues  = '0;
+    req_beats  = '0;
+    awq_beats  = '0;
+    buffer_ok  = u_dut.u_req_q.count_r <= 2'(REQ_DEPTH) &&
+                 u_dut.u_req_q.wr_ptr_r == 1'(u_dut.u_req_q.rd_ptr_r + u_dut.u_req_q.count_r) &&
+                 u_dut.u_aw_q.count_r <= 3'(AWQ_DEPTH) &&
+                 u_dut.u_aw_q.wr_ptr_r == 2'(u_dut.u_aw_q.rd_ptr_r + u_dut.u_aw_q.count_r);
+    for (int j = 0; j < REQ_DEPTH; j++) begin
+      entry = req_mem[1'(u_dut.u_req_q.rd_ptr_r + 1'(j))];
+      if (2'(j) < u_dut.u_req_q.count_r) begin
+        in_queues[entry[BURST_W-1-:CLIENT_W]] += 1'b1;
+        req_beats += (FILL_W + 2)'(entry[AXI_LEN_W-1:0]) + 1'b1;
+        buffer_ok = buffer_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
+      end
+    end
+    for (int j = 0; j < AWQ_DEPTH; j++) begin
+      entry = awq_mem[2'(u_dut.u_aw_q.rd_ptr_r + 2'(j))];
+      if (3'(j) < u_dut.u_aw_q.count_r) begin
+        in_queues[entry[BURST_W-1-:CLIENT_W]] += 1'b1;
+        awq_beats += (FILL_W + 2)'(entry[AXI_LEN_W-1:0]) + 1'b1;
+        buffer_ok = buffer_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
+      end
+    end
+
+    // Counters against the harness and the queues
+    issued_sum = '0;
+    account_ok = u_dut.issued_total_r <= CNT_W'(MAX_OUTSTANDING) && (!aw_shown_r || awvalid) &&
+                 u_dut.idle_r == (u_dut.queued_r == '0 && u_dut.issued_total_r == '0);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      issued_sum += (CNT_W + 2)'(u_dut.issued_r[c]);
+      account_ok = account_ok &&
+                   u_dut.queued_r[c] == in_queues[c] &&
+                   u_dut.issued_r[c] <= CNT_W'(MAX_OUTSTANDING) &&
+                   shown_r[c] <= CNT_W'(MAX_OUTSTANDING) && open_r[c] <= CNT_W'(MAX_OUTSTANDING) &&
+                   queued_r[c] == u_dut.queued_r[c] + CNT_W'(new_aw && awid == AXI_ID_W'(c)) &&
+                   u_dut.issued_r[c] == shown_r[c] + CNT_W'(new_aw && awid == AXI_ID_W'(c)) &&
+                   u_dut.issued_r[c] == open_r[c] + CNT_W'(awvalid && awid == AXI_ID_W'(c)) &&
+                   u_dut.pending_r[c] == (u_dut.queued_r[c] != '0 || u_dut.issued_r[c] != '0);
+    end
+    account_ok = account_ok && issued_sum == (CNT_W + 2)'(u_dut.issued_total_r) &&
+                 (!awvalid || awlen < 8'(WR_MAX_BEATS)) &&
+                 BEATS_W'(u_dut.committed_r) == w_owed_r + (new_aw ? new_aw_beats : '0);
+
+    // Buffer: committed beats, then the bursts waiting for their AW, then the burst being
+    // collected, then the reserved room
+    buffer_ok = buffer_ok && u_dut.reserved_r <= FILL_W'(BUF_DEPTH) &&
+                u_dut.written_r <= u_dut.reserved_r && u_dut.committed_r <= u_dut.written_r &&
+                u_dut.rd_ptr_r < BUF_PTR_W'(BUF_DEPTH) &&
+                u_dut.wr_ptr_r == buf_at(u_dut.rd_ptr_r, (FILL_W + 2)'(u_dut.written_r)) &&
+                u_dut.commit_ptr_r == buf_at(u_dut.rd_ptr_r, (FILL_W + 2)'(u_dut.committed_r)) &&
+                (FILL_W + 2)'(u_dut.written_r - u_dut.committed_r) ==
+                  awq_beats + (FILL_W + 2)'(u_dut.beat_idx_r) &&
+                (FILL_W + 2)'(u_dut.reserved_r - u_dut.committed_r) == awq_beats + req_beats &&
+                (u_dut.u_req_q.count_r != '0 ?
+                   u_dut.beat_idx_r <= req_mem[u_dut.u_req_q.rd_ptr_r][AXI_LEN_W-1:0] :
+                   u_dut.beat_idx_r == '0);
+
+    // Lasts in the committed beats, one a burst, the final beat among them
+    lasts = '0;
+    for (int j = 0; j < BUF_DEPTH; j++) begin
+      if (FILL_W'(j) < u_dut.committed_r) lasts += CNT_W'(buf_last[buf_at(u_dut.rd_ptr_r, (FILL_W + 2)'(j))]);
+    end
+    buffer_ok = buffer_ok && lasts == u_dut.w_bursts_r &&
+                (u_dut.committed_r == '0 ||
+                 buf_last[buf_at(u_dut.rd_ptr_r, (FILL_W + 2)'(u_dut.committed_r) - 1'b1)]);
+
+    // Lasts of the bursts waiting for their AW at their ends only, none in the open burst
+    offset = (FILL_W + 2)'(u_dut.committed_r);
+    for (int j = 0; j < AWQ_DEPTH; j++) begin
+      entry = awq_mem[2'(u_dut.u_aw_q.rd_ptr_r + 2'(j))];
+      len   = entry[AXI_LEN_W-1:0];
+      if (3'(j) < u_dut.u_aw_q.count_r) begin
+        for (int b = 0; b < WR_MAX_BEATS; b++) begin
+          if (AXI_LEN_W'(b) <= len) begin
+            buffer_ok = buffer_ok && buf_last[buf_at(u_dut.rd_ptr_r, offset + (FILL_W + 2)'(b))] ==
+                                     (AXI_LEN_W'(b) == len);
+          end
+        end
+        offset += (FILL_W + 2)'(len) + 1'b1;
+      end
+    end
+    for (int b = 0; b < WR_MAX_BEATS; b++) begin
+      if (AXI_LEN_W'(b) < u_dut.beat_idx_r) begin
+        buffer_ok = buffer_ok && !buf_last[buf_at(u_dut.rd_ptr_r, offset + (FILL_W + 2)'(b))];
+      end
+    end
+  end
+`endif
+
+`ifndef FORMAL
   // The same properties as concurrent assertions
+  s_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) account_ok);
+  s_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_ok);
   s_aw_buffered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_ours |-> t_got_r == BEATS_W'(t_len_r) + 1'b1);
