@@ -71,7 +71,7 @@ module fv_axi_rd
     .i_m_axi_rlast  (i_rlast)
   );
 
-  // Start in reset; the watched ID changes only in reset
+  // Start in reset and keep the watched ID outside reset
   logic past_valid = 1'b0;
 
   always_ff @(posedge i_clk) past_valid <= 1'b1;
@@ -225,8 +225,8 @@ module fv_axi_rd
   f_req_limit :
   assume property (@(posedge i_clk) !i_rst_n || live < (CNT_W + 1)'(LIMIT) || i_req_valid == '0);
 
-  // Memory: beats only while a burst is open, and only on an issued ID; the watched ID returns
-  // its bursts in order, so the tracked burst ends exactly on its last beat
+  // Return beats only for open bursts on issued IDs. The watched ID returns its bursts in
+  // order, so the tracked burst ends exactly on its last beat.
   f_r_open :
   assume property (@(posedge i_clk) !i_rst_n || !i_rvalid ||
                    (owner_of(i_rid) != '0 &&

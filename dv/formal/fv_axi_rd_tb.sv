@@ -87,7 +87,7 @@ module fv_axi_rd_tb;
       if (u_fv.arvalid && arready) lens[u_fv.arid].push_back(int'(u_fv.arlen));
       if (rvalid) beats++;
 
-      // Flush now and then; the clients drop what was not taken
+      // Flush now and then, dropping the requests not taken
       flush_now = ($urandom % 700) == 0;
       flush <= flush_now;
 

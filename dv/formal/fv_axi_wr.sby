@@ -4,8 +4,8 @@ order
 
 [options]
 mode bmc
-account: depth 11
-order: depth 10
+account: depth 12
+order: depth 11
 
 [engines]
 abc bmc3

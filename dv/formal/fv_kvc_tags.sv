@@ -75,7 +75,7 @@ module fv_kvc_tags
     if (look_ready && i_look_valid) pair_r <= i_look.pair;
   end
 
-  // Lanes that pin a slot this cycle; a lane without a miss is a hit
+  // Lanes that pin a slot this cycle, a hit where no miss is issued
   logic [1:0] take;
   logic [1:0] hit;
 
@@ -133,8 +133,7 @@ module fv_kvc_tags
     end
   end
 
-  // Lookups name two different pages; releases follow pins and are distinct; a fill ends once;
-  // pins stay inside the counter; a clear comes only with no pin and no fill
+  // Callers of the tag array
   f_pair_distinct :
   assume property (@(posedge i_clk) !calm || !i_look_valid || !(&i_look.pair.valid) ||
                    i_look.pair.ent[0].page != i_look.pair.ent[1].page);

@@ -6,7 +6,7 @@ bmc8
 prove4: mode prove
 prove4: depth 6
 bmc8: mode bmc
-bmc8: depth 9
+bmc8: depth 10
 
 [engines]
 prove4: smtbmc yices

@@ -42,7 +42,7 @@ module fv_lru_shape
   logic      stage_ok;
   logic      queue_ok;
 
-  // Walk the ring from the sentinel; it must close on the sentinel after the linked slots
+  // Walk the ring from the sentinel, which must close after the linked slots
   always_comb begin
     node_t     at;
     node_t     step_to;
