@@ -172,3 +172,69 @@ reference written from the specification.
      - Directed register and ring sequences with stub units
    * - RAM wrapper, RAM FIFO
      - Macro tiling against a reference array, ordering under random rates
+
+Formal
+------
+
+SymbiYosys proves the units where simulation most easily misses a fault:
+ordering, exclusive ownership of cache slots, and nothing lost or duplicated
+on the memory master. Each proof runs on a harness in ``dv/formal`` that
+wraps one unit, drives it from free inputs and keeps its own reference of
+what the unit must do. Every property is also written as concurrent SVA, and
+a harness testbench runs it in the simulator under random legal traffic,
+which also checks the proof's assumptions against that traffic.
+``dv/formal/README.rst`` lists each property, its meaning and its
+assumptions.
+
+You run the proofs and the harness simulations with ``make formal``. A
+check passes only on a decided proof or a passing simulation. An undecided
+proof, a counterexample, a tool error or a check that runs past its limit of
+480 s fails the target. The cache proofs run on copies of the package with 4
+or 8 slots that the script writes to ``build/formal/gen``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Check
+     - Unit and properties
+     - Result
+   * - ``fifo4``, ``fifo3``, ``skid``
+     - ``ty_fifo`` at depths 4 and 3 and ``ty_skid``: order, occupancy,
+       ready and valid, hold
+     - Proved, unbounded
+   * - ``cmd``, ``cmd_ready_early``
+     - ``ty_cmd``: WAIT barrier, one job at a time, one status write a
+       descriptor after the drain, quiet halt, head step
+     - Proved, unbounded
+   * - ``axi_rd``
+     - ``ty_axi_rd``: R beats routed by ID range to the issuing client, a
+       tracked burst's AR and beats in order and delivered once, no AR across
+       4 KiB, AR held until accepted, ``o_idle`` against outstanding bursts
+     - Proved, unbounded (k-induction)
+   * - ``axi_wr_order``
+     - ``ty_axi_wr``: a tracked burst's AW after all its beats, in order,
+       W beats in order with WLAST on the last
+     - Bounded, depth 11
+   * - ``axi_wr_account``
+     - ``ty_axi_wr``: no AW or W without its burst, W never idle while owed,
+       pending, idle and B routing against accepted bursts
+     - Bounded, depth 12
+   * - ``kvc_tags``
+     - ``ty_kvc_tags`` with ``ty_kvc_lru``, 4 slots: a victim has no pin and
+       no fill in flight, two lanes never take one victim, a hit names the
+       slot that holds its page, a released slot is appended exactly once
+     - Proved, unbounded (k-induction), 4 slots
+   * - ``lru``, ``lru_8``
+     - ``ty_kvc_lru``: an offered victim is never pinned, free slots are
+       exactly the unpinned ones, the list is one ring of the linked slots
+     - Proved, unbounded at 4 slots. Bounded, depth 10, at 8 slots
+   * - ``sim_*``
+     - The six harness testbenches, 20,000 to 40,000 cycles each with a
+       reset in mid-traffic
+     - Pass
+
+The write master's proofs are bounded because neither PDR nor k-induction
+with invariants on its buffer layout finished within the time limit. The
+harness simulation covers its longer bursts. The cache proofs are unbounded
+only at 4 slots.
