@@ -189,8 +189,9 @@ assumptions.
 You run the proofs and the harness simulations with ``make formal``. A
 check passes only on a decided proof or a passing simulation. An undecided
 proof, a counterexample, a tool error or a check that runs past its limit of
-480 s fails the target. The cache proofs run on copies of the package with 4
-or 8 slots that the script writes to ``build/formal/gen``.
+480 s fails the target. The script writes reduced copies of the package to
+``build/formal/gen``: 4 or 8 slots for the cache proofs and 16-bit data for
+the write master's counting proof.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +221,10 @@ or 8 slots that the script writes to ``build/formal/gen``.
      - ``ty_axi_wr``: no AW or W without its burst, W never idle while owed,
        pending, idle and B routing against accepted bursts
      - Bounded, depth 12
+   * - ``axi_wr_count``
+     - ``ty_axi_wr`` with 16-bit data: no AW without its burst, pending, idle
+       and B routing against accepted bursts
+     - Proved, unbounded (k-induction)
    * - ``kvc_tags``
      - ``ty_kvc_tags`` with ``ty_kvc_lru``, 4 slots: a victim has no pin and
        no fill in flight, two lanes never take one victim, a hit names the
@@ -234,7 +239,7 @@ or 8 slots that the script writes to ``build/formal/gen``.
        reset in mid-traffic
      - Pass
 
-The write master's proofs are bounded because neither PDR nor k-induction
-with invariants on its buffer layout finished within the time limit. The
-harness simulation covers its longer bursts. The cache proofs are unbounded
-only at 4 slots.
+The write master's ordering and W-channel proofs are bounded because neither
+PDR nor k-induction with invariants on its buffer layout finished within the
+time limit. The harness simulation covers its longer bursts. The cache proofs
+are unbounded only at 4 slots.

@@ -285,10 +285,12 @@ module fv_axi_wr
 `ifndef ORDER_ONLY
   p_aw_known :
   assert property (@(posedge i_clk) !i_rst_n || !new_aw || queued_total != '0);
+`ifndef COUNT_ONLY
   p_w_known :
   assert property (@(posedge i_clk) !i_rst_n || !wvalid || w_owed_r != '0 || new_aw);
   p_w_no_wait :
   assert property (@(posedge i_clk) !i_rst_n || w_owed_r == '0 || wvalid);
+`endif
   p_idle :
   assert property (@(posedge i_clk) !i_rst_n || o_idle == (queued_r == '0 && shown_r == '0));
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_route
@@ -302,10 +304,9 @@ module fv_axi_wr
   end
 `endif
 
-`ifndef FORMAL
-  // Check the layout of the unit's counters, queues and buffer against the harness counts in
-  // simulation only. In the prover they made the bounded runs several times slower, and the
-  // induction step with them did not finish.
+  // Layout of the unit's counters, queues and buffer against the harness counts. The counts
+  // and queues make the counting task inductive. The buffer layout is checked in simulation
+  // only, because the induction step with it did not finish.
   localparam int unsigned BUF_DEPTH = 3 * WR_MAX_BEATS;
   localparam int unsigned BUF_PTR_W = $clog2(BUF_DEPTH);
   localparam int unsigned FILL_W = $clog2(BUF_DEPTH + 1);
@@ -318,6 +319,7 @@ module fv_axi_wr
   logic [REQ_DEPTH-1:0][BURST_W-1:0]     req_mem;
   logic [AWQ_DEPTH-1:0][BURST_W-1:0]     awq_mem;
   logic                                  account_ok;
+  logic                                  queues_ok;
   logic                                  buffer_ok;
 
   for (genvar k = 0; k < BUF_DEPTH; k++) begin : g_buf
@@ -354,7 +356,7 @@ module fv_axi_wr
     in_queues  = '0;
     req_beats  = '0;
     awq_beats  = '0;
-    buffer_ok  = u_dut.u_req_q.count_r <= 2'(REQ_DEPTH) &&
+    queues_ok  = u_dut.u_req_q.count_r <= 2'(REQ_DEPTH) &&
                  u_dut.u_req_q.wr_ptr_r == 1'(u_dut.u_req_q.rd_ptr_r + u_dut.u_req_q.count_r) &&
                  u_dut.u_aw_q.count_r <= 3'(AWQ_DEPTH) &&
                  u_dut.u_aw_q.wr_ptr_r == 2'(u_dut.u_aw_q.rd_ptr_r + u_dut.u_aw_q.count_r);
@@ -363,7 +365,7 @@ module fv_axi_wr
       if (2'(j) < u_dut.u_req_q.count_r) begin
         in_queues[entry[BURST_W-1-:CLIENT_W]] += 1'b1;
         req_beats += (FILL_W + 2)'(entry[AXI_LEN_W-1:0]) + 1'b1;
-        buffer_ok = buffer_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
+        queues_ok = queues_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
       end
     end
     for (int j = 0; j < AWQ_DEPTH; j++) begin
@@ -371,13 +373,14 @@ module fv_axi_wr
       if (3'(j) < u_dut.u_aw_q.count_r) begin
         in_queues[entry[BURST_W-1-:CLIENT_W]] += 1'b1;
         awq_beats += (FILL_W + 2)'(entry[AXI_LEN_W-1:0]) + 1'b1;
-        buffer_ok = buffer_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
+        queues_ok = queues_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
       end
     end
 
     // Counters against the harness and the queues
     issued_sum = '0;
-    account_ok = u_dut.issued_total_r <= CNT_W'(MAX_OUTSTANDING) && (!aw_shown_r || awvalid) &&
+    account_ok = queues_ok && u_dut.issued_total_r <= CNT_W'(MAX_OUTSTANDING) &&
+                 (!aw_shown_r || awvalid) &&
                  u_dut.idle_r == (u_dut.queued_r == '0 && u_dut.issued_total_r == '0);
     for (int c = 0; c < WR_CLIENTS; c++) begin
       issued_sum += (CNT_W + 2)'(u_dut.issued_r[c]);
@@ -391,12 +394,12 @@ module fv_axi_wr
                    u_dut.pending_r[c] == (u_dut.queued_r[c] != '0 || u_dut.issued_r[c] != '0);
     end
     account_ok = account_ok && issued_sum == (CNT_W + 2)'(u_dut.issued_total_r) &&
-                 (!awvalid || awlen < 8'(WR_MAX_BEATS)) &&
-                 BEATS_W'(u_dut.committed_r) == w_owed_r + (new_aw ? new_aw_beats : '0);
+                 (!awvalid || awlen < 8'(WR_MAX_BEATS));
 
     // Buffer: committed beats, then the bursts waiting for their AW, then the burst being
     // collected, then the reserved room
-    buffer_ok = buffer_ok && u_dut.reserved_r <= FILL_W'(BUF_DEPTH) &&
+    buffer_ok = BEATS_W'(u_dut.committed_r) == w_owed_r + (new_aw ? new_aw_beats : '0) &&
+                u_dut.reserved_r <= FILL_W'(BUF_DEPTH) &&
                 u_dut.written_r <= u_dut.reserved_r && u_dut.committed_r <= u_dut.written_r &&
                 u_dut.rd_ptr_r < BUF_PTR_W'(BUF_DEPTH) &&
                 u_dut.wr_ptr_r == buf_at(u_dut.rd_ptr_r, (FILL_W + 2)'(u_dut.written_r)) &&
@@ -438,6 +441,10 @@ module fv_axi_wr
       end
     end
   end
+
+`ifdef COUNT_ONLY
+  h_account :
+  assert property (@(posedge i_clk) !i_rst_n || account_ok);
 `endif
 
 `ifndef FORMAL

@@ -26,6 +26,7 @@ PROOFS = [
     ("axi_rd", "fv_axi_rd.sby", ""),
     ("axi_wr_account", "fv_axi_wr.sby", "account"),
     ("axi_wr_order", "fv_axi_wr.sby", "order"),
+    ("axi_wr_count", "fv_axi_wr.sby", "count"),
     ("lru", "fv_lru.sby", "prove4"),
     ("lru_8", "fv_lru.sby", "bmc8"),
     ("kvc_tags", "fv_kvc_tags.sby", ""),
@@ -41,14 +42,16 @@ SIMS = [
     ("sim_kvc_tags", "dv/formal/fv_sim.f", "fv_kvc_tags_tb", 1),
 ]
 
-# The cache proofs run on copies of the package with fewer slots, and the tag proof also with
-# 4-bit page numbers: folder, replacements
+# Some proofs run on copies of the package: the cache proofs with fewer slots (the tag proof also
+# with 4-bit page numbers), the write master's counting proof with 16-bit data: folder, changes
 SLOTS_LINE = "localparam int unsigned KVC_SLOTS = 128;"
 PAGE_LINE = "localparam int unsigned PAGE_W = 16;"
+DATA_LINE = "localparam int unsigned AXI_DATA_W = 256;"
 REDUCED = [
     ("slots8", [(SLOTS_LINE, "localparam int unsigned KVC_SLOTS = 8;")]),
     ("slots4", [(SLOTS_LINE, "localparam int unsigned KVC_SLOTS = 4;"),
                 (PAGE_LINE, "localparam int unsigned PAGE_W = 4;")]),
+    ("data16", [(DATA_LINE, "localparam int unsigned AXI_DATA_W = 16;")]),
 ]
 
 # Wall-clock limit of one check, in seconds

@@ -82,7 +82,7 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL | 90 % | 99.5 % and 99.3 % | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
-| Formal proofs | | 8 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
+| Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more | +9.2 ps | make synth |
 
 ## Known issues
@@ -98,9 +98,9 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
   only.
 - With random keys the model places about 11,450 voxels (70 % of the
   entries) before a build ends with TABLE_FULL.
-- The write-master proofs are bounded (depth 11 and 12), and the cache
-  ownership and release-list proofs are unbounded only at 4 slots (bounded at
-  depth 10 with 8 slots).
+- The write master's ordering and W-channel proofs are bounded (depth 11
+  and 12), and the cache ownership and release-list proofs are unbounded only
+  at 4 slots (bounded at depth 10 with 8 slots).
 - No gate-level simulation has been run, and the hash table's 208 small
   macros have not been through layout.
 - A capped and an uncapped query that share a partly used page (DR-05) have
