@@ -87,13 +87,13 @@ module fv_kvc_tags
   end
 
   // Reference slot state: pins from lookups, fills in flight, the page each slot holds
-  logic      [KVC_SLOTS-1:0][PIN_W-1:0] pin_r;
-  slot_vec_t             fill_r;
-  slot_vec_t             held_r;
-  page_t     [KVC_SLOTS-1:0] page_r;
-  slot_vec_t             free;
-  slot_vec_t             freed;
-  logic                  calm;
+  logic  [KVC_SLOTS-1:0][PIN_W-1:0] pin_r;
+  slot_vec_t                        fill_r;
+  slot_vec_t                        held_r;
+  page_t [KVC_SLOTS-1:0]            page_r;
+  slot_vec_t                        free;
+  slot_vec_t                        freed;
+  logic                             calm;
 
   assign calm = i_rst_n && !i_clear;
 
@@ -133,10 +133,11 @@ module fv_kvc_tags
     end
   end
 
-  // Callers of the tag array
+  // Lookup pairs name two different pages
   f_pair_distinct :
   assume property (@(posedge i_clk) !calm || !i_look_valid || !(&i_look.pair.valid) ||
                    i_look.pair.ent[0].page != i_look.pair.ent[1].page);
+
   // Slots still in the release list or on their way into it
   slot_vec_t listed;
 
@@ -155,10 +156,14 @@ module fv_kvc_tags
   end
   f_rel_distinct :
   assume property (@(posedge i_clk) !calm || !(&i_rel_valid) || i_rel_slot[0] != i_rel_slot[1]);
+
+  // End only fills in flight
   f_kv_done :
   assume property (@(posedge i_clk) !calm || !i_kv_done_valid || fill_r[i_kv_done_slot]);
   f_coord_done :
   assume property (@(posedge i_clk) !calm || !i_coord_done_valid || fill_r[i_coord_done_slot]);
+
+  // Keep pins inside the counter, and clear only with no pin and no fill
   for (genvar s = 0; s < KVC_SLOTS; s++) begin : g_limit
     f_pin_limit :
     assume property (@(posedge i_clk) !calm || !i_look_valid || pin_r[s] < PIN_W'(PIN_LIMIT));
