@@ -53,7 +53,8 @@ module ty_fifo_2p #(
 
   // Read ahead while the head and the word in flight leave room. The deep
   // head keeps one word a cycle flowing without a path from i_ready.
-  assign ram_read  = (stored_r != '0) && (32'(head_count) + 32'(reading_r) < HEAD_DEPTH);
+  assign ram_read  = (stored_r != '0) && (32'(head_count) + 32'(reading_r) < HEAD_DEPTH)
+                  && i_rst_n;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;

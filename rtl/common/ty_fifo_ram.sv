@@ -53,7 +53,7 @@ module ty_fifo_ram #(
 
   // Read the RAM when it is not written and the head will have room for the word
   assign ram_read  = !ram_write && (stored_r != '0)
-                  && (32'(head_count) + 32'(reading_r) < HEAD_DEPTH);
+                  && (32'(head_count) + 32'(reading_r) < HEAD_DEPTH) && i_rst_n;
   assign ram_addr  = ram_write ? wr_ptr_r : rd_ptr_r;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
