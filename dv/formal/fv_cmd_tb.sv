@@ -29,6 +29,7 @@ module fv_cmd_tb;
 
   // Memory and unit models
   int unsigned            beats_due;
+  int unsigned            beats_due_q;
   int unsigned            beats_sent;
   logic                   req_taken;
   logic                   beat_taken;
@@ -73,8 +74,9 @@ module fv_cmd_tb;
   assign wr_req_ready  = u_fv.wr_req_valid && req_gate;
   assign wr_beat_ready = u_fv.wr_beat_valid && beat_gate;
 
-  // The read side is idle once every descriptor beat has returned
-  assign rd_idle = (beats_due == 0) && !(u_fv.rd_req_valid && rd_req_ready);
+  // The read side is idle once every descriptor beat has returned. Take the count from
+  // a copy updated after the edge, because the blocking count races with the sequencer.
+  assign rd_idle = (beats_due_q == 0) && !(u_fv.rd_req_valid && rd_req_ready);
 
   // Descriptor: mostly well formed build and attention jobs, WAIT set often
   logic [DESC_BYTES/4-1:0][31:0] desc;
@@ -190,6 +192,7 @@ module fv_cmd_tb;
       wr_err  <= ($urandom % 2000) == 0;
       evt     <= perf_evt_t'($urandom);
     end
+    beats_due_q <= beats_due;
   end
 
   initial begin
