@@ -18,6 +18,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 BUILD = ROOT / "build" / "tests"
 FILELIST = "dv/tb/tb_top.f"
 SIM_RUN = "tools/sim-run"
+DESIGN_TOP = "ty_pta_top"
 TAIL_LINES = 20
 PARAM_RE = re.compile(r"^[A-Z][A-Z0-9_]*=\S+$")
 PLUSARG_RE = re.compile(r"^\+(lat_min|lat_max|ooo|ar_bp|aw_bp|w_bp|r_gap|b_lat|max_cycles"
@@ -42,6 +43,11 @@ class Outcome:
     reason: str = ""
     tail: list = field(default_factory=list)
     seconds: float = 0.0
+
+
+# The design's flops and memories start from random values drawn from each test's seed.
+# --x-start leaves them unknown instead.
+random_start = True
 
 
 def parse_list(path):
@@ -147,7 +153,10 @@ def run_test(test, timeout):
     # Simulate
     sim_out = out_dir / "sim.out"
     sim_log = out_dir / "sim.log"
-    command = [SIM_RUN, FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
+    command = [SIM_RUN]
+    if random_start:
+        command += ["--random-start", DESIGN_TOP]
+    command += [FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
     command += test.plusargs + [f"-G{param}" for param in test.params]
     error = run_step(command, sim_out, timeout)
     if error:
@@ -177,7 +186,11 @@ def main():
     parser.add_argument("--list", default=str(TEST_LIST), help="test list")
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of each step in seconds")
+    parser.add_argument("--x-start", action="store_true",
+                        help="start the design from unknown values, not from random ones")
     args = parser.parse_args()
+    global random_start
+    random_start = not args.x_start
 
     list_path = Path(args.list)
     if not list_path.is_file():
@@ -194,7 +207,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    print(f"running {len(tests)} tests, {args.jobs} at a time", flush=True)
+    start = "random start state" if random_start else "unknown start state"
+    print(f"running {len(tests)} tests, {args.jobs} at a time, {start}", flush=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_test, t, args.timeout): t for t in tests}

@@ -34,6 +34,13 @@ SIMS = [
     ("sim_cmd", "dv/formal/fv_sim.f", "fv_cmd_tb", 1),
 ]
 
+# Design modules of each harness, whose flops start from random values drawn from the seed
+DESIGN = {
+    "fv_queue_tb": ["ty_skid", "ty_fifo"],
+    "fv_axi_wr_tb": ["ty_axi_wr"],
+    "fv_cmd_tb": ["ty_cmd"],
+}
+
 # The release list is proved with 8 cache slots, from a copy of the package
 SLOTS_LINE = "localparam int unsigned KVC_SLOTS = 128;"
 SLOTS_SMALL = "localparam int unsigned KVC_SLOTS = 8;"
@@ -74,8 +81,9 @@ def run_sim(sim, timeout):
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            step = subprocess.run([str(SIM_RUN), flist, top, str(seed)], cwd=ROOT, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
+            start_args = [word for module in DESIGN[top] for word in ("--random-start", module)]
+            step = subprocess.run([str(SIM_RUN), *start_args, flist, top, str(seed)], cwd=ROOT,
+                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             return name, "TIMEOUT", "wall-clock time-out", time.time() - start
     text = log_path.read_text(errors="replace")

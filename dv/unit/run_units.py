@@ -38,6 +38,27 @@ UNITS = [
     ("attn", "dv/unit/attn/tb_attn.f", "tb_attn", 1, [], None),
 ]
 
+# Design modules of each testbench, whose flops and memories start from random values
+# drawn from the test's seed
+DESIGN = {
+    "tb_ty_axi": ["ty_axi_rd", "ty_axi_wr"],
+    "tb_ty_fifo_ram": ["ty_fifo_ram"],
+    "tb_ty_fifo_2p": ["ty_fifo_2p"],
+    "tb_ty_cmd": ["ty_regs", "ty_cmd", "ty_axi_rd", "ty_axi_wr"],
+    "tb_ty_ram_sp": ["ty_ram_sp"],
+    "tb_ty_build": ["ty_build"],
+    "tb_ty_qry": ["ty_qry"],
+    "tb_ty_hash": ["ty_hash"],
+    "tb_kvc": ["ty_kvc"],
+    "tb_topk": ["ty_dist", "ty_topk"],
+    "tb_out": ["ty_out"],
+    "tb_fp": ["ty_fp_add", "ty_fp_mul", "ty_fp_exp", "ty_fp_recip"],
+    "tb_attn": ["ty_attn"],
+}
+
+# Start from random values; --x-start leaves the design unknown instead
+random_start = True
+
 # Units whose failure is a listed known issue
 KNOWN = {}
 
@@ -57,8 +78,14 @@ def run_unit(unit, timeout):
         if flist is None:
             return name, step.returncode == 0, "" if step.returncode == 0 else \
                 f"exit {step.returncode}, see {log_path.relative_to(ROOT)}", time.time() - start
+        start_args = []
+        if random_start:
+            if top not in DESIGN:
+                return name, False, f"no design modules listed for {top}", time.time() - start
+            for module in DESIGN[top]:
+                start_args += ["--random-start", module]
         try:
-            step = subprocess.run([str(SIM_RUN), flist, top, str(seed), *plusargs],
+            step = subprocess.run([str(SIM_RUN), *start_args, flist, top, str(seed), *plusargs],
                                   cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                   timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -75,10 +102,15 @@ def main():
     parser.add_argument("-k", action="append", default=[], help="run units matching a pattern")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--x-start", action="store_true",
+                        help="start the design from unknown values, not from random ones")
     args = parser.parse_args()
+    global random_start
+    random_start = not args.x_start
 
     units = [u for u in UNITS if not args.k or any(re.search(k, u[0]) for k in args.k)]
-    print(f"running {len(units)} unit tests, {args.j} at a time", flush=True)
+    state = "random start state" if random_start else "unknown start state"
+    print(f"running {len(units)} unit tests, {args.j} at a time, {state}", flush=True)
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:

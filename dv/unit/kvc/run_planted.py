@@ -72,7 +72,8 @@ def main():
         log_path = flist.parent / "sim.log"
         with open(log_path, "w") as log:
             run = subprocess.run(
-                [str(SIM_RUN), str(flist), "tb_kvc", str(args.seed), f"+queries={args.queries}"],
+                [str(SIM_RUN), "--random-start", "ty_kvc", str(flist), "tb_kvc", str(args.seed),
+                 f"+queries={args.queries}"],
                 cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
         text = log_path.read_text(errors="replace")
         hits = len(re.findall(expect, text))
