@@ -24,12 +24,16 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_MOCK_MEMORIES ?= 0
 
+# Modules kept apart in the netlist, for an area breakdown by unit
+SYNTH_KEEP ?=
+
 SYNTH_TOOL_ARGS = \
   $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
   $(foreach lef,$(SYNTH_LEFS),-lef $(lef)) \
   -rc $(ASAP7_DIR)/setRC.tcl \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
-  -memory_limit $(SYNTH_MEMORY_LIMIT) -mock_memories $(SYNTH_MOCK_MEMORIES)
+  -memory_limit $(SYNTH_MEMORY_LIMIT) -mock_memories $(SYNTH_MOCK_MEMORIES) \
+  $(foreach module,$(SYNTH_KEEP),-keep $(module))
 
 # $(call SYNTH_RUN,top,file lists,sdc,out dir,parameters)
 SYNTH_RUN = mkdir -p $(4) && \

@@ -4,13 +4,13 @@ proc usage {message} {
   puts stderr "synth.tcl: $message"
   puts stderr "usage: gatesyn tools/synth.tcl -top T -f LIST.. -sdc FILE -out DIR -lib FILE.. \\"
   puts stderr "         \[-lef FILE..\] \[-rc FILE\] \[-dont_use PATTERN..\] \[-param NAME=VALUE..\] \\"
-  puts stderr "         \[-blackbox MODULE..\] \[-memory_limit BITS\] \[-mock_memories 0|1\]"
+  puts stderr "         \[-blackbox MODULE..\] \[-keep MODULE..\] \[-memory_limit BITS\] \[-mock_memories 0|1\]"
   exit 2
 }
 
 # Parse the words
-set opts [dict create top "" f "" sdc "" out "" rc "" mock_memories 0 memory_limit 4096 lib {} lef {} dont_use {} param {} blackbox {}]
-set multi {f lib lef dont_use param blackbox}
+set opts [dict create top "" f "" sdc "" out "" rc "" mock_memories 0 memory_limit 4096 lib {} lef {} dont_use {} param {} blackbox {} keep {}]
+set multi {f lib lef dont_use param blackbox keep}
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
   set key [string range $word 1 end]
@@ -104,6 +104,11 @@ if {[llength [dict get $opts lef]] > 0} {
 }
 if {[dict get $opts rc] ne ""} {
   flow_source [dict get $opts rc]
+}
+
+# Keep the named modules as their own cells, so the reports give their area apart
+if {[llength [dict get $opts keep]] > 0} {
+  set_keep_hierarchy {*}[dict get $opts keep]
 }
 
 # Read the design
