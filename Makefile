@@ -75,3 +75,26 @@ equiv: synth
 pnr: synth
 	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
 	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+
+# Gate-level runs of the whole design's synthesized netlist, outside CI. Both take the
+# netlist that make synth left and fail when there is none.
+GATE_NETLIST := $(BUILD)/synth/ty_pta_top/ty_pta_top.v
+GATE_TEST    ?= attn_k8_single_page
+GATE_TIMEOUT ?= 3600
+
+.PHONY: gate-test gate-reset
+
+# One top-level test on the netlist from unknown values, checked against the model
+gate-test:
+	@test -f $(GATE_NETLIST) || { echo "gate-test: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	python3 dv/run_tests.py --netlist $(GATE_NETLIST) --timeout $(GATE_TIMEOUT) -k '^$(GATE_TEST)$$'
+
+# Reset of the netlist from unknown values: every control output known and low in reset,
+# known on leaving it, and a register read answered
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "gate-reset: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gate/reset
+	{ $(SIM_RUN) --cell-models dv/gate/tb_gate_reset.f tb_gate_reset 1 $(GATE_NETLIST) 2>&1; \
+	  echo $$? > $(BUILD)/gate/reset/exit_code; } | tee $(BUILD)/gate/reset/sim.log
+	test "$$(cat $(BUILD)/gate/reset/exit_code)" = 0
+	grep -q '^tb_gate_reset: PASS' $(BUILD)/gate/reset/sim.log

@@ -17,6 +17,8 @@ TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
 CASES = ROOT / "dv" / "tests" / "cases"
 BUILD = ROOT / "build" / "tests"
 FILELIST = "dv/tb/tb_top.f"
+GATE_FILELIST = "dv/tb/tb_gate.f"
+GATE_BUILD = ROOT / "build" / "gate"
 SIM_RUN = "tools/sim-run"
 DESIGN_TOP = "ty_pta_top"
 TAIL_LINES = 20
@@ -48,6 +50,9 @@ class Outcome:
 # The design's flops and memories start from random values drawn from each test's seed.
 # --x-start leaves them unknown instead.
 random_start = True
+
+# Synthesized netlist run in place of the RTL, from unknown values, or None
+netlist = None
 
 
 def parse_list(path):
@@ -127,7 +132,7 @@ def run_step(command, log_path, timeout):
 
 def run_test(test, timeout):
     start = time.monotonic()
-    out_dir = BUILD / test.name
+    out_dir = (GATE_BUILD if netlist else BUILD) / test.name
     rel_dir = out_dir.relative_to(ROOT)
     case_json = CASES / f"{test.case}.json"
     case_rel = case_json.relative_to(ROOT)
@@ -154,10 +159,17 @@ def run_test(test, timeout):
     sim_out = out_dir / "sim.out"
     sim_log = out_dir / "sim.log"
     command = [SIM_RUN]
-    if random_start:
-        command += ["--random-start", DESIGN_TOP]
-    command += [FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
-    command += test.plusargs + [f"-G{param}" for param in test.params]
+    if netlist:
+        if test.params:
+            return Outcome(test, False, "the netlist is synthesized with default parameters",
+                           [], time.monotonic() - start)
+        command += ["--cell-models", GATE_FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
+        command += test.plusargs + [netlist]
+    else:
+        if random_start:
+            command += ["--random-start", DESIGN_TOP]
+        command += [FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
+        command += test.plusargs + [f"-G{param}" for param in test.params]
     error = run_step(command, sim_out, timeout)
     if error:
         return failed(f"simulation: {error}", sim_out)
@@ -188,9 +200,17 @@ def main():
                         help="wall-clock limit of each step in seconds")
     parser.add_argument("--x-start", action="store_true",
                         help="start the design from unknown values, not from random ones")
+    parser.add_argument("--netlist", help="run this synthesized netlist of ty_pta_top from "
+                        "unknown values, with the cell models, in place of the RTL")
     args = parser.parse_args()
-    global random_start
-    random_start = not args.x_start
+    global random_start, netlist
+    random_start = not args.x_start and not args.netlist
+    if args.netlist:
+        if not Path(args.netlist).is_file():
+            print(f"cannot read netlist {args.netlist}")
+            print("0 passed, 1 failed")
+            return 1
+        netlist = str(Path(args.netlist).resolve())
 
     list_path = Path(args.list)
     if not list_path.is_file():
@@ -208,7 +228,8 @@ def main():
         return 1
 
     start = "random start state" if random_start else "unknown start state"
-    print(f"running {len(tests)} tests, {args.jobs} at a time, {start}", flush=True)
+    design = f"netlist {args.netlist}" if netlist else "RTL"
+    print(f"running {len(tests)} tests, {args.jobs} at a time, {design}, {start}", flush=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_test, t, args.timeout): t for t in tests}

@@ -86,11 +86,15 @@ module tb_top #(
     if (tb_pkg::cycle % 100_000 == 0 && tb_pkg::cycle != 0) $display("CYCLE %0d", tb_pkg::cycle);
   end
 
-  // Block under test
+  // Block under test. The synthesized netlist has its parameters built in.
+`ifdef GATE_NETLIST
+  ty_pta_top u_dut (
+`else
   ty_pta_top #(
     .BIAS_EN  (BIAS_EN),
     .RADIUS_EN(RADIUS_EN)
   ) u_dut (
+`endif
     .i_clk           (clk),
     .i_rst_n         (rst_n),
     .i_s_axil_awvalid(s_awvalid),
