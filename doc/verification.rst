@@ -32,6 +32,46 @@ in ``dv/tests/tests.txt``. ``dv/run_tests.py`` runs each one in three steps:
 
 You run a subset with ``python3 dv/run_tests.py -k PATTERN``.
 
+Start state
+-----------
+
+Every top-level test, unit test and formal harness simulation starts the
+design's flops and memories from random two-state values, drawn from the
+test's own seed, so a failing run repeats exactly. The testbench itself stays
+in four states. The runners name the design modules of each testbench
+(``ty_pta_top`` at the top level), and everything below them starts random.
+Give ``--x-start`` to ``dv/run_tests.py`` or ``dv/unit/run_units.py`` to start
+the design from unknown values instead.
+
+The random start was checked with a probe bound into the top-level testbench
+for one run each of seeds 26 and 27. It printed the unreset register
+``u_out.scale_exp_r`` and word 0 of every RAM at time 1. The two seeds gave
+different values, a second run of seed 26 gave the same values, and a run
+with ``--x-start`` gave unknown values.
+
+Control state must be reset, and no logic may depend on a start value. The
+RAM wrappers check that no enabled access has an address out of range, and
+they have no reset, so the FIFOs on them hold their reads off during reset.
+
+Gate level
+----------
+
+Two make targets run the whole design's synthesized netlist (from
+``make synth``) with the PDK's standard-cell models and the project's macro
+models, with zero delay and from unknown values. They are not part of CI.
+
+``make gate-test`` runs one top-level test (``attn_k8_single_page`` unless
+``GATE_TEST`` names another) through the same testbench, memory dumps and
+model checks as the RTL. A test with parameters other than the defaults
+cannot run, because the netlist is synthesized with BIAS_EN = 1 and
+RADIUS_EN = 1. The results go to ``build/gate/``.
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv``. It holds reset for 8
+cycles and fails when any control output (every valid and ready of both
+interfaces, and ``o_irq``) is unknown or high in the last reset cycle, or
+unknown in any of the 64 idle cycles after reset. It then reads ``ID`` and
+checks the value.
+
 Checks
 ------
 

@@ -65,7 +65,10 @@ mutant table against its test, and `make coverage` reruns the tests under
 Verilator for line, branch and cover-point coverage. The Python packages the
 tests import are listed in dv/requirements.txt.
 `make synth` synthesizes the whole design (or one unit with UNIT=ty_hash) at
-the slow corner. The tools behind each step are listed in tools/README.rst.
+the slow corner. `make gate-test` then runs one top-level test on the
+synthesized netlist, and `make gate-reset` checks that the netlist leaves
+reset from unknown values with every control output known. Neither is part of
+CI. The tools behind each step are listed in tools/README.rst.
 
 ## Measured results
 
@@ -100,7 +103,6 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
   entries) before a build ends with TABLE_FULL.
 - The write-master and release-list proofs are bounded (depth 9 to 11), and
   the read master has no formal harness.
-- No gate-level simulation has been run, and the hash table's 208 small
-  macros have not been through layout.
+- The hash table's 208 small macros have not been through layout.
 - A capped and an uncapped query that share a partly used page (DR-05) have
   no directed test of their own.
