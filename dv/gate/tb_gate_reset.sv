@@ -113,12 +113,10 @@ module tb_gate_reset;
   // Report a control output that is unknown, or high in reset
   task automatic check_controls(string phase, bit in_reset);
     if ($isunknown(controls)) begin
-      $error("%s: control outputs unknown: awvalid %b wvalid %b bready %b arvalid %b rready %b s_awready %b s_wready %b s_bvalid %b s_arready %b s_rvalid %b irq %b",
-             phase, m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready, s_awready, s_wready,
-             s_bvalid, s_arready, s_rvalid, irq);
+      $error("%s: control outputs unknown (awvalid to irq): %b", phase, controls);
       errors++;
     end else if (in_reset && controls != '0) begin
-      $error("%s: control outputs high in reset: %b", phase, controls);
+      $error("%s: control outputs high in reset (awvalid to irq): %b", phase, controls);
       errors++;
     end
   endtask
