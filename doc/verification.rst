@@ -72,6 +72,13 @@ interfaces, and ``o_irq``) is unknown or high in the last reset cycle, or
 unknown in any of the 64 idle cycles after reset. It then reads ``ID`` and
 checks the value.
 
+Both targets passed on the flat netlist of the RTL as last changed in commit
+``78e9fea`` (1,471,253 cells). ``attn_k8_single_page`` ran 19,689 cycles in
+383 s on a shared machine (139 s on a quieter one, on the netlist of
+``ebb3ef8``), and its memory dumps and cycle count equal those of the RTL
+run with the same seed. The reset check took 8 s. Only this one test has run
+on a netlist, and no netlist has run with timing.
+
 Checks
 ------
 
