@@ -87,6 +87,8 @@ CI. The tools behind each step are listed in tools/README.rst.
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 6 proved unbounded, 3 bounded at depth 9 to 11 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more | +9.2 ps | make synth |
+| Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known | make gate-reset |
 
 ## Known issues
 
