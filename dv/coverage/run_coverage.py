@@ -159,10 +159,9 @@ def wait_build(build):
 
 
 def sim_command(build, seed, data, extra):
-    # Start every variable at zero. Random start values would also reach testbench
-    # registers that some checks read before their first assignment.
+    # Start every variable from a random value drawn from the test's seed
     return [build.binary, f"+seed={seed}", f"+verilator+seed+{seed}",
-            "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}", *extra]
+            "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}", *extra]
 
 
 # Top-level test: generate, simulate, check
