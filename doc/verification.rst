@@ -41,7 +41,9 @@ test's own seed, so a failing run repeats exactly. The testbench itself stays
 in four states. The runners name the design modules of each testbench
 (``ty_pta_top`` at the top level), and everything below them starts random.
 Give ``--x-start`` to ``dv/run_tests.py`` or ``dv/unit/run_units.py`` to start
-the design from unknown values instead.
+the design from unknown values instead. The coverage run also starts from
+random values drawn from each test's seed, in the testbench as well as in the
+design.
 
 The random start was checked with a probe bound into the top-level testbench
 for one run each of seeds 26 and 27. It printed the unreset register
