@@ -42,6 +42,16 @@ SIMS = [
     ("sim_kvc_tags", "dv/formal/fv_sim.f", "fv_kvc_tags_tb", 1),
 ]
 
+# Design modules of each harness, whose flops start from random values drawn from the seed
+DESIGN = {
+    "fv_queue_tb": ["ty_skid", "ty_fifo"],
+    "fv_axi_rd_tb": ["ty_axi_rd"],
+    "fv_axi_wr_tb": ["ty_axi_wr"],
+    "fv_cmd_tb": ["ty_cmd"],
+    "fv_lru_tb": ["ty_kvc_lru"],
+    "fv_kvc_tags_tb": ["ty_kvc_tags"],
+}
+
 # Some proofs run on copies of the package: the cache proofs with fewer slots (the tag proof also
 # with 4-bit page numbers), the write master's counting proof with 16-bit data: folder, changes
 SLOTS_LINE = "localparam int unsigned KVC_SLOTS = 128;"
@@ -97,8 +107,9 @@ def run_sim(sim, timeout):
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            step = subprocess.run([str(SIM_RUN), flist, top, str(seed)], cwd=ROOT, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
+            start_args = [word for module in DESIGN[top] for word in ("--random-start", module)]
+            step = subprocess.run([str(SIM_RUN), *start_args, flist, top, str(seed)], cwd=ROOT,
+                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             return name, "TIMEOUT", "wall-clock time-out", time.time() - start
     text = log_path.read_text(errors="replace")

@@ -65,7 +65,10 @@ mutant table against its test, and `make coverage` reruns the tests under
 Verilator for line, branch and cover-point coverage. The Python packages the
 tests import are listed in dv/requirements.txt.
 `make synth` synthesizes the whole design (or one unit with UNIT=ty_hash) at
-the slow corner. The tools behind each step are listed in tools/README.rst.
+the slow corner. `make gate-test` then runs one top-level test on the
+synthesized netlist, and `make gate-reset` checks that the netlist leaves
+reset from unknown values with every control output known. Neither is part of
+CI. The tools behind each step are listed in tools/README.rst.
 
 ## Measured results
 
@@ -84,6 +87,8 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more | +9.2 ps | make synth |
+| Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known | make gate-reset |
 
 ## Known issues
 
@@ -101,7 +106,6 @@ the slow corner. The tools behind each step are listed in tools/README.rst.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), and the cache ownership and release-list proofs are unbounded only
   at 4 slots (bounded at depth 10 with 8 slots).
-- No gate-level simulation has been run, and the hash table's 208 small
-  macros have not been through layout.
+- The hash table's 208 small macros have not been through layout.
 - A capped and an uncapped query that share a partly used page (DR-05) have
   no directed test of their own.
