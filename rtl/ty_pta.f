@@ -39,6 +39,7 @@ rtl/topk/ty_topk_pkg.sv
 rtl/topk/ty_topk_ce.sv
 rtl/topk/ty_topk_sort16.sv
 rtl/topk/ty_topk_merge.sv
+rtl/topk/ty_topk_sched.sv
 rtl/topk/ty_topk.sv
 rtl/attn/ty_fp_tables_pkg.sv
 rtl/attn/ty_attn_pkg.sv

@@ -2,4 +2,5 @@ rtl/topk/ty_topk_pkg.sv
 rtl/topk/ty_topk_ce.sv
 rtl/topk/ty_topk_sort16.sv
 rtl/topk/ty_topk_merge.sv
+rtl/topk/ty_topk_sched.sv
 rtl/topk/ty_topk.sv

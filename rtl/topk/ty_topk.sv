@@ -29,130 +29,82 @@ module ty_topk
   localparam int unsigned INFO_CNT_W = $clog2(QUERY_SLOTS + 1);
 
   // Job shape
-  logic                                           k32;
-  logic        [    SEL_CNT_W:0]                  k_count;
-
-  // Schedule
-  logic        [    PHASE_W-1:0]                  phase_r;
-  logic                                           pair_phase;
-  logic                                           list_phase;
+  logic        [    SEL_CNT_W:0] k_count;
 
   // Input
-  logic                                           in_ready;
-  logic                                           in_valid;
-  dist_blk_t                                      in_blk;
-  logic                                           accept;
-  logic                                           take;
-  logic        [QUERY_CNT_W-1:0]                  inflight_r;
-  logic        [QUERY_CNT_W-1:0]                  inflight_nxt;
-  logic                                           room_r;
-  tag_t                                           in_tag_r;
-  logic        [BLOCK_CNT_W-1:0]                  blk_found;
-  logic        [ CAND_CNT_W-1:0]                  found_sum;
-  logic                                           capped_sum;
-  logic        [ CAND_CNT_W-1:0]                  found_acc_r;
-  logic                                           capped_acc_r;
+  logic                          in_ready;
+  logic                          in_valid;
+  dist_blk_t                     in_blk;
+  logic                          accept;
+  logic                          take;
+  logic        [QUERY_CNT_W-1:0] inflight_r;
+  logic        [QUERY_CNT_W-1:0] inflight_nxt;
+  logic                          room_r;
+  tag_t                          in_tag_r;
+  logic        [BLOCK_CNT_W-1:0] blk_found;
+  logic        [ CAND_CNT_W-1:0] found_sum;
+  logic                          capped_sum;
+  weight_t                       blocks_sum;
+  logic        [ CAND_CNT_W-1:0] found_acc_r;
+  logic                          capped_acc_r;
+  weight_t                       blocks_acc_r;
 
   // Query information, in order
-  logic                                           info_push;
-  query_info_t                                    info_in;
-  logic                                           info_ready;
-  logic                                           info_valid;
-  query_info_t                                    info;
-  logic        [ INFO_CNT_W-1:0]                  info_count;
+  logic                          info_push;
+  query_info_t                   info_in;
+  logic                          info_ready;
+  logic                          info_valid;
+  query_info_t                   info;
+  logic        [ INFO_CNT_W-1:0] info_count;
 
-  // Block sorter and pair builder
-  logic                                           sort_adv;
-  logic                                           sort_valid;
-  block_t                                         sort_ent;
-  blk_meta_t                                      sort_meta;
-  logic                                           sort_to_low;
-  logic                                           sort_completes;
-  logic                                           pair_issue;
-  logic                                           list_issue;
-  logic                                           blocks_issue;
-  logic                                           low_valid_r;
-  block_t                                         low_r;
-  tag_t                                           low_tag_r;
-  pair_seq_t                                      issue_seq_r;
+  // Block sorter and queue
+  logic                          sort_adv;
+  logic                          sort_valid;
+  block_t                        sort_ent;
+  blk_meta_t                     sort_meta;
+  block_t      [QUEUE_DEPTH-1:0] queue_r;
+  logic        [QUEUE_CNT_W-1:0] queue_count;
+  logic        [            1:0] queue_pop;
+  logic                          queue_push;
+  logic        [QUEUE_CNT_W-1:0] queue_kept;
 
-  // Merge network
-  logic                                           net_valid;
-  list_t                                          net_a;
-  list_t                                          net_b;
-  tok_meta_t                                      net_meta;
-  logic                                           out_tok_valid;
-  list_t                                          out_tok_ent;
-  tok_meta_t                                      out_tok_meta;
+  // Schedule
+  op_kind_e                      op_kind;
+  logic                          op_single;
+  logic        [  LIST_REGS-1:0] op_partner;
+  logic                          op_valid;
+  tok_meta_t                     op_meta;
+  logic        [  LIST_REGS-1:0] list_load;
+  logic                          emit;
+  logic        [  LIST_REGS-1:0] emit_list;
+  logic                          out_free;
 
-  // Pair slot
-  pair_op_e                                       pair_op;
-  logic                                           out_pair;
-  logic                                           out_fold_final;
-  logic                                           out_fold_part;
-  logic                                           hold_load;
-  logic                                           fold_return;
-  logic                                           fold_meet;
-  logic                                           emit_fold;
-  logic                                           fold_issue;
-
-  // Pair waiting for its list slot
-  logic                                           hold_valid_r;
-  list_t                                          hold_r;
-  tag_t                                           hold_tag_r;
-  pair_seq_t                                      hold_seq_r;
-  logic                                           hold_pop;
-
-  // List slot and fold registers
-  list_op_e                                       list_op;
-  logic                                           emit_list;
-  logic                                           emit;
-  logic                                           fold1_load;
-  logic                                           fold2_load;
-  logic                                           fold1_valid_r;
-  list_t                                          fold1_r;
-  tag_t                                           fold1_tag_r;
-  logic                                           fold2_valid_r;
-  list_t                                          fold2_r;
-  logic                                           fold_part_r;
-  logic                                           fold_final;
-  tag_t                                           head_tag_r;
-  tag_t                                           head_tag_nxt;
-  logic        [QUERY_SLOTS-1:0]                  sealed_r;
-  logic        [QUERY_SLOTS-1:0]                  sealed_nxt;
-  logic        [QUERY_SLOTS-1:0][ PAIR_SEQ_W-1:0] pending_r;
-  logic        [QUERY_SLOTS-1:0][ PAIR_SEQ_W-1:0] pending_nxt;
-  logic        [QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_r;
-  logic        [QUERY_SLOTS-1:0][TOKEN_CNT_W-1:0] tokens_nxt;
-  logic                                           head_closed_r;
-  logic        [TOKEN_CNT_W-1:0]                  head_tokens_r;
-  logic                                           out_free;
+  // Merge network and list registers
+  list_t                         net_a;
+  list_t                         net_b;
+  logic                          out_tok_valid;
+  list_t                         out_tok_ent;
+  tok_meta_t                     out_tok_meta;
+  logic                          pre_tok_valid;
+  // The decision reads only the tag one stage early
+  // verilator lint_off UNUSEDSIGNAL
+  tok_meta_t                     pre_tok_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  list_t       [  LIST_REGS-1:0] list_r;
+  list_t                         result;
 
   // Outputs
-  logic                                           sel_valid_r;
-  sel_t                                           sel_r;
-  logic                                           meta_valid_r;
-  rec_meta_t                                      meta_r;
-  sel_t                                           sel_nxt;
-  rec_meta_t                                      meta_nxt;
+  logic                          sel_valid_r;
+  sel_t                          sel_r;
+  logic                          meta_valid_r;
+  rec_meta_t                     meta_r;
+  sel_t                          sel_nxt;
+  rec_meta_t                     meta_nxt;
 
-  // Register the k code, because it selects operands across the whole network input
+  // Register the k code, which only shapes the result
   always_ff @(posedge i_clk) begin
-    k32     <= (i_cfg.k_log2_div8 == K_CODE_32);
     k_count <= (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
   end
-
-  // Step through three pair and three list slots
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r <= '0;
-    end else begin
-      phase_r <= (phase_r == PHASE_W'(PHASES - 1)) ? '0 : phase_r + 1'b1;
-    end
-  end
-
-  assign pair_phase = !phase_r[0];
-  assign list_phase = phase_r[0];
 
   // Input slice
   ty_skid #(
@@ -198,6 +150,7 @@ module ty_topk
     end
     found_sum  = (in_blk.first ? '0 : found_acc_r) + CAND_CNT_W'(blk_found);
     capped_sum = in_blk.capped || (!in_blk.first && capped_acc_r);
+    blocks_sum = (in_blk.first ? '0 : blocks_acc_r) + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -205,9 +158,11 @@ module ty_topk
       in_tag_r     <= '0;
       found_acc_r  <= '0;
       capped_acc_r <= 1'b0;
+      blocks_acc_r <= '0;
     end else if (take) begin
       found_acc_r  <= found_sum;
       capped_acc_r <= capped_sum;
+      blocks_acc_r <= blocks_sum;
       if (in_blk.last) in_tag_r <= in_tag_r + 1'b1;
     end
   end
@@ -216,6 +171,7 @@ module ty_topk
   assign info_in.qidx   = in_blk.qidx;
   assign info_in.found  = found_sum;
   assign info_in.capped = capped_sum;
+  assign info_in.blocks = blocks_sum;
 
   ty_fifo #(
       .DATA_W($bits(query_info_t)),
@@ -249,343 +205,104 @@ module ty_topk
       .o_meta   (sort_meta)
   );
 
-  // Pair blocks: the first waits in the low register, the second or a lone last block issues
-  assign sort_to_low    = sort_valid && !low_valid_r && !sort_meta.last;
-  assign sort_completes = sort_valid && (low_valid_r || sort_meta.last);
-  assign blocks_issue   = pair_issue || list_issue;
-  assign sort_adv       = !sort_valid || sort_to_low || blocks_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      low_valid_r <= 1'b0;
-    end else if (sort_to_low) begin
-      low_valid_r <= 1'b1;
-    end else if (blocks_issue) begin
-      low_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sort_to_low) begin
-      low_r     <= sort_ent;
-      low_tag_r <= sort_meta.tag;
-    end
-  end
-
   assign out_free = !sel_valid_r && !meta_valid_r;
 
-  // Decide the pair slot
-  always_comb begin
-    logic slot_open;
+  // Schedule
+  ty_topk_sched u_sched (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_out_valid  (out_tok_valid),
+      .i_out_meta   (out_tok_meta),
+      .i_pre_valid  (pre_tok_valid),
+      .i_pre_tag    (pre_tok_meta.tag),
+      .i_sort_valid (sort_valid),
+      .i_sort_meta  (sort_meta),
+      .o_sort_adv   (sort_adv),
+      .i_head_valid (info_valid),
+      .i_head_blocks(info.blocks),
+      .i_out_free   (out_free),
+      .o_queue_count(queue_count),
+      .o_queue_pop  (queue_pop),
+      .o_queue_push (queue_push),
+      .o_op_kind    (op_kind),
+      .o_op_single  (op_single),
+      .o_op_partner (op_partner),
+      .o_op_valid   (op_valid),
+      .o_op_meta    (op_meta),
+      .o_list_load  (list_load),
+      .o_emit       (emit),
+      .o_emit_list  (emit_list)
+  );
 
-    out_pair       = out_tok_valid && (out_tok_meta.kind == TOK_PAIR);
-    out_fold_final = out_tok_valid && (out_tok_meta.kind == TOK_FOLD) && out_tok_meta.last;
-    out_fold_part  = out_tok_valid && (out_tok_meta.kind == TOK_FOLD) && !out_tok_meta.last;
-    hold_load      = pair_phase && out_pair && !hold_valid_r && (out_tok_meta.seq == hold_seq_r);
-    fold_return    = pair_phase && out_fold_part && !fold1_valid_r;
-    fold_meet      = pair_phase && out_fold_part && fold1_valid_r;
-    emit_fold      = pair_phase && out_fold_final && out_free;
-    slot_open      = pair_phase && !(out_tok_valid && !hold_load && !fold_return && !emit_fold);
-    fold_issue     = slot_open && fold2_valid_r;
-    pair_issue     = slot_open && !fold2_valid_r && sort_completes;
+  // Shift the block queue by the blocks taken and append the sorted block
+  assign queue_kept = queue_count - QUEUE_CNT_W'(queue_pop);
 
-    if (fold_meet) begin
-      pair_op = POP_MEET;
-    end else if (pair_phase && !slot_open) begin
-      pair_op = POP_RECIRC;
-    end else if (fold_issue) begin
-      pair_op = POP_FOLD;
-    end else if (pair_issue) begin
-      pair_op = POP_BLOCKS;
-    end else begin
-      pair_op = POP_NONE;
-    end
-  end
-
-  // Sequence pairs so that they reach the hold register in issue order
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      issue_seq_r <= '0;
-      hold_seq_r  <= '0;
-    end else begin
-      if (pair_issue) issue_seq_r <= issue_seq_r + 1'b1;
-      if (hold_load) hold_seq_r <= hold_seq_r + 1'b1;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if ((queue_pop == 2'd1) && (entry + 1 < QUEUE_DEPTH)) begin
+        queue_r[entry] <= queue_r[entry+1];
+      end else if ((queue_pop == 2'd2) && (entry + 2 < QUEUE_DEPTH)) begin
+        queue_r[entry] <= queue_r[entry+2];
+      end
+      if (queue_push && (QUEUE_CNT_W'(entry) == queue_kept)) queue_r[entry] <= sort_ent;
     end
   end
 
-  // Decide the list slot
+  // Select the operands from flops only
   always_comb begin
-    logic running;
-    logic hold_match;
-    logic head_done;
-    logic vacate;
-
-    list_op    = LOP_NONE;
-    emit_list  = 1'b0;
-    fold1_load = 1'b0;
-    fold2_load = 1'b0;
-    vacate     = 1'b0;
-
-    running    = out_tok_valid && (out_tok_meta.kind == TOK_LIST);
-    hold_match = hold_valid_r && (hold_tag_r == out_tok_meta.tag);
-    head_done  = running && (out_tok_meta.tag == head_tag_r) && head_closed_r;
-    list_issue = 1'b0;
-
-    if (list_phase) begin
-      if (running && hold_match) begin
-        list_op = LOP_MERGE_PAIR;
-      end else if (head_done && fold_part_r) begin
-        // The third list parks to meet the fold when it returns. The network is one slot round
-        // deep, so the fold is never back first (a_third_list_first).
-        fold1_load = 1'b1;
-        vacate     = 1'b1;
-      end else if (head_done) begin
-        // Park two lists for a fold in a pair slot
-        if (head_tokens_r == TOKEN_CNT_W'(1)) begin
-          emit_list = out_free;
-          vacate    = out_free;
-          if (!out_free) list_op = LOP_RECIRC;
-        end else if (!fold1_valid_r) begin
-          fold1_load = 1'b1;
-          vacate     = 1'b1;
-        end else if (!fold2_valid_r) begin
-          fold2_load = 1'b1;
-          vacate     = 1'b1;
-        end else begin
-          list_op = LOP_RECIRC;
+    net_a = {MERGE_W{ENT_NONE}};
+    net_b = {MERGE_W{ENT_NONE}};
+    unique case (op_kind)
+      OP_PAIR: begin
+        net_a[BLOCK_W-1:0] = queue_r[0];
+        if (!op_single) net_b[BLOCK_W-1:0] = queue_r[1];
+      end
+      OP_MERGE: begin
+        net_a = out_tok_ent;
+        for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+          if (op_partner[reg_idx]) net_b = list_r[reg_idx];
         end
-      end else if (running) begin
-        list_op = LOP_RECIRC;
-      end else begin
-        vacate = 1'b1;
       end
-      // An empty slot takes the waiting pair, or else starts a list from two sorted blocks. The
-      // blocks go only when no pair is on the way, so that no list overtakes an older pair.
-      if (vacate && hold_valid_r) begin
-        list_op = LOP_NEW;
-      end else if (vacate && sort_completes && (issue_seq_r == hold_seq_r)) begin
-        list_op    = LOP_BLOCKS;
-        list_issue = 1'b1;
-      end
-    end
-  end
-
-  assign hold_pop = (list_op == LOP_NEW) || (list_op == LOP_MERGE_PAIR);
-  assign emit     = emit_list || emit_fold;
-
-  // Network operands
-  always_comb begin
-    list_t list_a;
-    list_t list_b;
-
-    net_valid = 1'b0;
-    net_a     = {MERGE_W{ENT_NONE}};
-    net_b     = {MERGE_W{ENT_NONE}};
-    net_meta  = '{kind: TOK_NONE, tag: '0, last: 1'b0, seq: '0};
-
-    list_a    = {MERGE_W{ENT_NONE}};
-    list_b    = {MERGE_W{ENT_NONE}};
-    unique case (list_op)
-      LOP_NEW: begin
-        list_b = hold_r;
-      end
-      LOP_MERGE_PAIR: begin
-        list_a = out_tok_ent;
-        list_b = hold_r;
-      end
-      LOP_RECIRC: begin
-        list_a = out_tok_ent;
-      end
-      LOP_BLOCKS: begin
-        list_a[BLOCK_W-1:0] = low_valid_r ? low_r : sort_ent;
-        if (low_valid_r) list_b[BLOCK_W-1:0] = sort_ent;
+      OP_RECIRC: begin
+        net_a = out_tok_ent;
       end
       default: ;
-    endcase
-    if (fold_issue) begin
-      list_a = fold1_r;
-      list_b = fold2_r;
-    end else if (fold_meet) begin
-      list_a = out_tok_ent;
-      list_b = fold1_r;
-    end
-
-    // Short lists keep only the lower half of each operand
-    if (!k32) begin
-      for (int lane = LIST_KEEP_SHORT; lane < MERGE_W; lane++) begin
-        list_a[lane] = ENT_NONE;
-        list_b[lane] = ENT_NONE;
-      end
-    end
-
-    unique case (pair_op)
-      POP_BLOCKS: begin
-        net_valid = 1'b1;
-        net_a[BLOCK_W-1:0] = low_valid_r ? low_r : sort_ent;
-        if (low_valid_r) net_b[BLOCK_W-1:0] = sort_ent;
-        net_meta = '{
-            kind: TOK_PAIR,
-            tag: sort_meta.tag,
-            last: sort_meta.last,
-            seq: issue_seq_r
-        };
-      end
-      POP_FOLD: begin
-        net_valid = 1'b1;
-        net_a     = list_a;
-        net_b     = list_b;
-        net_meta  = '{kind: TOK_FOLD, tag: head_tag_r, last: fold_final, seq: '0};
-      end
-      POP_RECIRC: begin
-        net_valid = 1'b1;
-        net_a     = out_tok_ent;
-        net_meta  = out_tok_meta;
-      end
-      POP_MEET: begin
-        net_valid = 1'b1;
-        net_a     = list_a;
-        net_b     = list_b;
-        net_meta  = '{kind: TOK_FOLD, tag: head_tag_r, last: 1'b1, seq: '0};
-      end
-      default: begin
-        if (list_op != LOP_NONE) begin
-          net_valid     = 1'b1;
-          net_a         = list_a;
-          net_b         = list_b;
-          net_meta.kind = TOK_LIST;
-          unique case (list_op)
-            LOP_NEW:    net_meta.tag = hold_tag_r;
-            LOP_BLOCKS: net_meta.tag = sort_meta.tag;
-            default:    net_meta.tag = out_tok_meta.tag;
-          endcase
-        end
-      end
     endcase
   end
 
   ty_topk_merge #(
       .META_W($bits(tok_meta_t))
   ) u_merge (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_valid(net_valid),
-      .i_a    (net_a),
-      .i_b    (net_b),
-      .i_meta (net_meta),
-      .o_valid(out_tok_valid),
-      .o_ent  (out_tok_ent),
-      .o_meta (out_tok_meta)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_valid    (op_valid),
+      .i_a        (net_a),
+      .i_b        (net_b),
+      .i_meta     (op_meta),
+      .o_valid    (out_tok_valid),
+      .o_ent      (out_tok_ent),
+      .o_meta     (out_tok_meta),
+      .o_pre_valid(pre_tok_valid),
+      .o_pre_meta (pre_tok_meta)
   );
 
-  // Hold one pair for its list slot; later pairs circle until it leaves
+  // Park tokens in the list registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      hold_valid_r <= 1'b0;
-    end else if (hold_load) begin
-      hold_valid_r <= 1'b1;
-    end else if (hold_pop) begin
-      hold_valid_r <= 1'b0;
+    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+      if (list_load[reg_idx]) list_r[reg_idx] <= out_tok_ent;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hold_load) begin
-      hold_r     <= out_tok_ent;
-      hold_tag_r <= out_tok_meta.tag;
-    end
-  end
-
-  // A fold of two out of three lists goes on to meet the third
-  assign fold_final = (head_tokens_r == TOKEN_CNT_W'(2));
-
-  // Fold registers hold lists of the oldest query
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      fold1_valid_r <= 1'b0;
-      fold2_valid_r <= 1'b0;
-      fold_part_r   <= 1'b0;
-    end else begin
-      if (fold_issue && !fold_final && !fold_part_r) begin
-        fold_part_r <= 1'b1;
-      end else if (fold_meet || (fold_issue && fold_part_r)) begin
-        fold_part_r <= 1'b0;
-      end
-      if (fold1_load || fold_return) begin
-        fold1_valid_r <= 1'b1;
-      end else if (fold_issue || fold_meet) begin
-        fold1_valid_r <= 1'b0;
-      end
-      if (fold2_load) begin
-        fold2_valid_r <= 1'b1;
-      end else if (fold_issue) begin
-        fold2_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fold1_load || fold_return) begin
-      fold1_r     <= out_tok_ent;
-      fold1_tag_r <= out_tok_meta.tag;
-    end
-    if (fold2_load) fold2_r <= out_tok_ent;
-  end
-
-  // Query table: lists held, pairs on the way and whether the last blocks have issued
-  always_comb begin
-    tokens_nxt   = tokens_r;
-    sealed_nxt   = sealed_r;
-    pending_nxt  = pending_r;
-    head_tag_nxt = head_tag_r;
-    if (list_op == LOP_NEW) begin
-      tokens_nxt[hold_tag_r] = tokens_r[hold_tag_r] + 1'b1;
-    end
-    if (list_issue) begin
-      tokens_nxt[sort_meta.tag] = tokens_r[sort_meta.tag] + 1'b1;
-    end
-    if (fold_issue || fold_meet) begin
-      tokens_nxt[head_tag_r] = tokens_r[head_tag_r] - 1'b1;
-    end
-    if (pair_issue) begin
-      pending_nxt[sort_meta.tag] = pending_r[sort_meta.tag] + 1'b1;
-    end
-    if (hold_pop) begin
-      pending_nxt[hold_tag_r] = pending_r[hold_tag_r] - 1'b1;
-    end
-    if (blocks_issue && sort_meta.last) begin
-      sealed_nxt[sort_meta.tag] = 1'b1;
-    end
-    if (emit) begin
-      tokens_nxt[head_tag_r] = '0;
-      sealed_nxt[head_tag_r] = 1'b0;
-      head_tag_nxt           = head_tag_r + 1'b1;
-    end
-  end
-
-  // Look up the oldest query a cycle ahead, to keep the table read off the slot decisions. A query
-  // closes once its last blocks have issued and none of its pairs is still on the way.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      head_tag_r    <= '0;
-      sealed_r      <= '0;
-      pending_r     <= '0;
-      tokens_r      <= '0;
-      head_closed_r <= 1'b0;
-      head_tokens_r <= '0;
-    end else begin
-      head_tag_r    <= head_tag_nxt;
-      sealed_r      <= sealed_nxt;
-      pending_r     <= pending_nxt;
-      tokens_r      <= tokens_nxt;
-      head_closed_r <= sealed_nxt[head_tag_nxt] && (pending_nxt[head_tag_nxt] == '0);
-      head_tokens_r <= tokens_nxt[head_tag_nxt];
-    end
-  end
-
-  // Result of the oldest query
+  // Result of the head query
   always_comb begin
     logic [SEL_CNT_W-1:0] capped_found;
+
+    result = out_tok_ent;
+    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+      if (emit_list[reg_idx]) result = list_r[reg_idx];
+    end
 
     capped_found   = (info.found < CAND_CNT_W'(k_count)) ? SEL_CNT_W'(info.found) : SEL_CNT_W'(k_count);
 
@@ -594,7 +311,7 @@ module ty_topk
     sel_nxt.n_sel = capped_found;
     sel_nxt.capped = info.capped;
     for (int lane = 0; lane < MAX_K; lane++) begin
-      sel_nxt.sel[lane] = ((SEL_CNT_W + 1)'(lane) < k_count) ? out_tok_ent[lane] : ENT_NONE;
+      sel_nxt.sel[lane] = ((SEL_CNT_W + 1)'(lane) < k_count) ? result[lane] : ENT_NONE;
     end
 
     meta_nxt.qidx             = info.qidx;
@@ -653,44 +370,25 @@ module ty_topk
     o_meta_valid && !i_meta_ready |=> o_meta_valid && $stable(
       o_meta
   ));
-  a_slot_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    out_tok_valid |-> (pair_phase ? (out_tok_meta.kind inside {TOK_PAIR, TOK_FOLD}) : (out_tok_meta.kind == TOK_LIST)));
   a_info_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) info_push |-> info_ready);
   a_info_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) emit |-> info_valid && info_count != '0);
-  a_pair_same_query :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    sort_valid && low_valid_r |-> sort_meta.tag == low_tag_r);
-  a_fold_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold1_valid_r |-> fold1_tag_r == head_tag_r);
-  a_fold2_with_fold1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold2_valid_r |-> fold1_valid_r);
-  a_fold_returns_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fold_return |-> !fold1_valid_r);
-  a_emit_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(emit_fold && fold_issue));
-  a_token_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_op == LOP_NEW |-> tokens_r[hold_tag_r] != '1);
-  a_token_limit_blocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) list_issue |-> tokens_r[sort_meta.tag] != '1);
-  a_pairs_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    hold_load |-> out_tok_meta.seq == hold_seq_r);
-  a_pending_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    hold_pop |-> pending_r[hold_tag_r] != '0);
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) inflight_r <= QUERY_CNT_W'(QUERY_SLOTS));
-  a_third_list_first :
+  a_query_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_phase && out_tok_valid && (out_tok_meta.kind == TOK_LIST) && !(hold_valid_r && (hold_tag_r == out_tok_meta.tag))
-    && (out_tok_meta.tag == head_tag_r) && head_closed_r && fold_part_r |-> !fold1_valid_r);
-  a_head_lookup :
+    take |-> in_blk.first || (32'(blocks_acc_r) < MAX_BLOCKS));
+  a_token_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    head_closed_r == (sealed_r[head_tag_r] && (pending_r[head_tag_r] == '0)) && head_tokens_r == tokens_r[head_tag_r]);
+    u_sched.tokens_r == TOKEN_CNT_W'($countones(
+      u_merge.valid_r
+  )) + TOKEN_CNT_W'($countones(
+      u_sched.lr_valid_r
+  )));
+  a_result_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    emit |-> (result[0].key <= result[1].key) && (result[MERGE_W-2].key <= result[MERGE_W-1].key));
 `endif
 
 endmodule

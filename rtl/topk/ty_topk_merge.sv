@@ -17,7 +17,10 @@ module ty_topk_merge
 
     output logic               o_valid,
     output list_t              o_ent,
-    output logic  [META_W-1:0] o_meta
+    output logic  [META_W-1:0] o_meta,
+
+    output logic              o_pre_valid,
+    output logic [META_W-1:0] o_pre_meta
 );
 
   localparam int unsigned HALF_LEVELS = $clog2(MERGE_W);
@@ -74,8 +77,12 @@ module ty_topk_merge
   end
 
   assign o_valid = valid_r[LEVELS-1];
-  assign o_ent   = stage_r[LEVELS-1];
-  assign o_meta  = meta_r[LEVELS-1];
+  assign o_ent = stage_r[LEVELS-1];
+  assign o_meta = meta_r[LEVELS-1];
+
+  // Sideband one stage early, for the decision of the next cycle
+  assign o_pre_valid = valid_r[LEVELS-2];
+  assign o_pre_meta = meta_r[LEVELS-2];
 
 `ifndef SYNTHESIS
   a_sorted :

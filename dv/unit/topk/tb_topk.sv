@@ -53,8 +53,6 @@ module tb_topk;
   int        queries_in;
   int        sel_out;
   int        meta_out;
-  int        third_list_joins;
-  int        partial_folds;
   int        flushes;
 
   ty_dist #(
@@ -200,15 +198,6 @@ module tb_topk;
     end
   end
 
-  // Cover k = 32 queries whose three lists need a partial fold. The merge network is one
-  // round of slots deep, so the third list always parks before that fold returns and the
-  // join count must stay zero.
-  always @(posedge clk) begin
-    if (rst_n && !flush && u_topk.fold_issue && !u_topk.fold_final && !u_topk.fold_part_r)
-      partial_folds++;
-    if (rst_n && !flush && u_topk.fold2_load && u_topk.fold_part_r) third_list_joins++;
-  end
-
   // Output readiness
   always @(negedge clk) begin
     sel_ready  <= full_rate || ($urandom_range(0, 3) != 0);
@@ -343,8 +332,6 @@ module tb_topk;
     running    = 1'b0;
     flush      = 1'b0;
     no_first_gap = 1'b0;
-    third_list_joins = 0;
-    partial_folds = 0;
     flushes    = 0;
     full_rate  = 1'b0;
     cand_valid = 1'b0;
@@ -420,16 +407,6 @@ module tb_topk;
     $fclose(fd);
     $display("tb_topk: %0d segments, %0d checks, %0d errors, %0d flushes in mid-stream", segments, checks,
              errors, flushes);
-    $display("tb_topk: %0d partial folds of three lists, %0d third lists found the fold back",
-             partial_folds, third_list_joins);
-    if (partial_folds == 0) begin
-      errors++;
-      $display("tb_topk: no query needed a partial fold");
-    end
-    if (third_list_joins != 0) begin
-      errors++;
-      $display("tb_topk: a third list found its fold back, which the proof rules out");
-    end
     if (flushes == 0) begin
       errors++;
       $display("tb_topk: no flush in mid-stream was run");
