@@ -26,7 +26,6 @@ module ty_topk
 );
 
   localparam int unsigned DIST_BLK_W = $bits(dist_blk_t);
-  localparam int unsigned INFO_CNT_W = $clog2(QUERY_SLOTS + 1);
 
   // Job shape
   logic        [    SEL_CNT_W:0] k_count;
@@ -53,9 +52,11 @@ module ty_topk
   logic                          info_push;
   query_info_t                   info_in;
   logic                          info_ready;
+  logic                          info_fifo_valid;
+  logic                          info_fifo_ready;
+  query_info_t                   info_fifo;
   logic                          info_valid;
   query_info_t                   info;
-  logic        [ INFO_CNT_W-1:0] info_count;
 
   // Block sorter and queue
   logic                          sort_adv;
@@ -183,10 +184,28 @@ module ty_topk
       .i_valid(info_push),
       .o_ready(info_ready),
       .i_data (info_in),
+      .o_valid(info_fifo_valid),
+      .i_ready(info_fifo_ready),
+      .o_data (info_fifo),
+      // verilator lint_off PINCONNECTEMPTY
+      // The query count limits what the FIFO holds
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Hold the head query's counts in flops, because the emit decision compares them
+  ty_skid #(
+      .DATA_W($bits(query_info_t))
+  ) u_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(info_fifo_valid),
+      .o_ready(info_fifo_ready),
+      .i_data (info_fifo),
       .o_valid(info_valid),
       .i_ready(emit),
-      .o_data (info),
-      .o_count(info_count)
+      .o_data (info)
   );
 
   // Block sorter
@@ -373,7 +392,7 @@ module ty_topk
   a_info_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) info_push |-> info_ready);
   a_info_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) emit |-> info_valid && info_count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) emit |-> info_valid);
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) inflight_r <= QUERY_CNT_W'(QUERY_SLOTS));
   a_query_blocks :

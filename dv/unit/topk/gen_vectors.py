@@ -104,6 +104,11 @@ def main():
             write_segment(out, rng, f"wide_k{K_OF[kcode]}", kcode, batch(10, (1, 16), spread=32767, far_share=0.5))
             write_segment(out, rng, f"rate14_k{K_OF[kcode]}", kcode, batch(40, (14, 14)), full_rate=1)
             write_segment(out, rng, f"rate2_k{K_OF[kcode]}", kcode, batch(40, (2, 2)), full_rate=1)
+            write_segment(out, rng, f"ratemix_k{K_OF[kcode]}", kcode, batch(300, (1, 14)), full_rate=1)
+            write_segment(out, rng, f"backpressure_k{K_OF[kcode]}", kcode, batch(40, (1, 16)), full_rate=2)
+        print("gen_vectors: k changing between jobs")
+        for job, kcode in enumerate((2, 0, 1, 2, 1, 0, 0, 2)):
+            write_segment(out, rng, f"kswap{job}_k{K_OF[kcode]}", kcode, batch(12, (1, 16)))
         print(f"gen_vectors: wrote {args.out}")
 
 

@@ -45,6 +45,16 @@ module tb_topk;
   longint    cycle;
   longint    sel_cycle  [$];
   logic      full_rate;
+  logic      slow_out;
+  longint    budget;
+  longint    first_in;
+  longint    last_out;
+  int        rate_checks;
+  int        mid_query_flushes;
+  int        parks;
+  int        merges;
+  int        recirculations;
+  int        list_emits;
   logic      running;
   logic      flush;
   logic      no_first_gap;
@@ -198,10 +208,33 @@ module tb_topk;
     end
   end
 
+  // Time the segment from the first block into the selector to the last result out
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      if (dist_valid && dist_ready && first_in < 0) first_in = cycle;
+      if ((sel_valid && sel_ready) || (meta_valid && meta_ready)) last_out = cycle;
+    end
+  end
+
+  // Count the schedule's cases
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (u_topk.u_sched.park) parks++;
+      if (u_topk.u_sched.op_merge) merges++;
+      if (u_topk.u_sched.dec_r.kind == ty_topk_pkg::OP_RECIRC) recirculations++;
+      if (u_topk.u_sched.emit_list != '0) list_emits++;
+    end
+  end
+
   // Output readiness
   always @(negedge clk) begin
-    sel_ready  <= full_rate || ($urandom_range(0, 3) != 0);
-    meta_ready <= full_rate || ($urandom_range(0, 4) != 0);
+    if (slow_out) begin
+      sel_ready  <= ($urandom_range(0, 3) == 0);
+      meta_ready <= ($urandom_range(0, 2) == 0);
+    end else begin
+      sel_ready  <= full_rate || ($urandom_range(0, 3) != 0);
+      meta_ready <= full_rate || ($urandom_range(0, 4) != 0);
+    end
   end
 
   // Read one segment of the vector file
@@ -226,7 +259,9 @@ module tb_topk;
     cfg.k_log2_div8 = 2'(kcode);
     cfg.radius_on   = radius_on[0];
     cfg.radius_sq   = 32'(radius_sq);
-    full_rate       = rate[0];
+    full_rate       = (rate == 1);
+    slow_out        = (rate == 2);
+    budget          = 0;
     blocks.delete();
     expects.delete();
     for (int q = 0; q < nquery; q++) begin
@@ -241,6 +276,7 @@ module tb_topk;
         $error("tb_topk: bad query line in %s", name);
         return;
       end
+      budget += nblocks + 2;
       for (int b = 0; b < nblocks; b++) begin
         cand_blk_t   blk;
         int unsigned first;
@@ -334,6 +370,13 @@ module tb_topk;
     no_first_gap = 1'b0;
     flushes    = 0;
     full_rate  = 1'b0;
+    slow_out   = 1'b0;
+    rate_checks = 0;
+    mid_query_flushes = 0;
+    parks      = 0;
+    merges     = 0;
+    recirculations = 0;
+    list_emits = 0;
     cand_valid = 1'b0;
     cand       = '0;
     cfg        = '0;
@@ -356,6 +399,8 @@ module tb_topk;
       if (segments % 3 == 1) begin
         int cut;
         cut = 1 + $urandom_range(0, blocks.size() - 1);
+        while (cut < blocks.size() && blocks[cut-1].last) cut++;
+        if (!blocks[cut-1].last) mid_query_flushes++;
         sel_seen  = 0;
         meta_seen = 0;
         done_seen = 0;
@@ -373,8 +418,10 @@ module tb_topk;
       meta_seen = 0;
       done_seen = 0;
       sel_cycle.delete();
-      running = 1'b1;
-      start   = cycle;
+      first_in = -1;
+      last_out = -1;
+      running  = 1'b1;
+      start    = cycle;
       fork
         drive_blocks();
         begin
@@ -395,9 +442,19 @@ module tb_topk;
         $display("tb_topk: %s saw %0d query ends from the lanes, want %0d", name, done_seen, nquery);
       end
       if (full_rate && sel_cycle.size() > 1) begin
-        $display("tb_topk: %s %0d queries, %0d blocks, %0.2f cycles a query, first result after %0d cycles", name,
-                 nquery, blocks.size(), real'(sel_cycle[$] - sel_cycle[0]) / real'(sel_cycle.size() - 1),
-                 sel_cycle[0] - start);
+        real per_query;
+        real per_query_budget;
+        per_query = real'(sel_cycle[$] - sel_cycle[0]) / real'(sel_cycle.size() - 1);
+        per_query_budget = real'(budget) / real'(nquery);
+        $display("tb_topk: %s %0d queries, %0d blocks, %0.2f cycles a query against %0.2f, first result after %0d cycles",
+                 name, nquery, blocks.size(), per_query, per_query_budget, sel_cycle[0] - start);
+        $display("tb_topk: %s took %0d cycles from the first block in to the last result out, budget %0d", name,
+                 last_out - first_in + 1, budget);
+        rate_checks++;
+        if (per_query > per_query_budget || last_out - first_in + 1 > budget) begin
+          errors++;
+          $display("tb_topk: %s missed the rate of B + 2 cycles a query", name);
+        end
       end else begin
         $display("tb_topk: %s %0d queries, %0d blocks, done in %0d cycles", name, nquery, blocks.size(), cycle - start);
       end
@@ -407,6 +464,17 @@ module tb_topk;
     $fclose(fd);
     $display("tb_topk: %0d segments, %0d checks, %0d errors, %0d flushes in mid-stream", segments, checks,
              errors, flushes);
+    $display("tb_topk: %0d rate checks, %0d flushes in mid-query", rate_checks, mid_query_flushes);
+    $display("tb_topk: %0d parks, %0d merges, %0d recirculations, %0d results from list registers", parks, merges,
+             recirculations, list_emits);
+    if (rate_checks == 0 || mid_query_flushes == 0) begin
+      errors++;
+      $display("tb_topk: no rate check or no flush in mid-query was run");
+    end
+    if (parks == 0 || merges == 0 || recirculations == 0 || list_emits == 0) begin
+      errors++;
+      $display("tb_topk: a case of the schedule was not reached");
+    end
     if (flushes == 0) begin
       errors++;
       $display("tb_topk: no flush in mid-stream was run");
