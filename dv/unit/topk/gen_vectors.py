@@ -92,6 +92,15 @@ def main():
             qidx = (qidx + 1) & 0xFFFF
         return queries
 
+    def pattern(repeats, sizes, valid_share=0.9, spread=3, far_share=0.05):
+        nonlocal qidx
+        queries = []
+        for _ in range(repeats):
+            for nb in sizes:
+                queries.append(make_query(rng, qidx, nb, valid_share, spread, far_share))
+                qidx = (qidx + 1) & 0xFFFF
+        return queries
+
     with open(args.out, "w") as out:
         for kcode in (0, 1, 2):
             print(f"gen_vectors: k = {K_OF[kcode]}")
@@ -105,6 +114,11 @@ def main():
             write_segment(out, rng, f"rate14_k{K_OF[kcode]}", kcode, batch(40, (14, 14)), full_rate=1)
             write_segment(out, rng, f"rate2_k{K_OF[kcode]}", kcode, batch(40, (2, 2)), full_rate=1)
             write_segment(out, rng, f"ratemix_k{K_OF[kcode]}", kcode, batch(300, (1, 14)), full_rate=1)
+            for lead in (14, 13):
+                write_segment(out, rng, f"rate{lead}_1_1_1_k{K_OF[kcode]}", kcode, pattern(40, (lead, 1, 1, 1)),
+                              full_rate=1)
+            write_segment(out, rng, f"long_k{K_OF[kcode]}", kcode, batch(20, (17, 30), valid_share=0.5))
+            write_segment(out, rng, f"early_k{K_OF[kcode]}", kcode, pattern(10, (2, 30, 1, 24), valid_share=0.5))
             write_segment(out, rng, f"backpressure_k{K_OF[kcode]}", kcode, batch(40, (1, 16)), full_rate=2)
         print("gen_vectors: k changing between jobs")
         for job, kcode in enumerate((2, 0, 1, 2, 1, 0, 0, 2)):

@@ -55,6 +55,7 @@ module tb_topk;
   int        merges;
   int        recirculations;
   int        list_emits;
+  int        early_tokens;
   logic      running;
   logic      flush;
   logic      no_first_gap;
@@ -223,6 +224,7 @@ module tb_topk;
       if (u_topk.u_sched.op_merge) merges++;
       if (u_topk.u_sched.dec_r.kind == ty_topk_pkg::OP_RECIRC) recirculations++;
       if (u_topk.u_sched.emit_list != '0) list_emits++;
+      if (u_topk.out_tok_valid && !u_topk.info_valid) early_tokens++;
     end
   end
 
@@ -377,6 +379,7 @@ module tb_topk;
     merges     = 0;
     recirculations = 0;
     list_emits = 0;
+    early_tokens = 0;
     cand_valid = 1'b0;
     cand       = '0;
     cfg        = '0;
@@ -467,6 +470,11 @@ module tb_topk;
     $display("tb_topk: %0d rate checks, %0d flushes in mid-query", rate_checks, mid_query_flushes);
     $display("tb_topk: %0d parks, %0d merges, %0d recirculations, %0d results from list registers", parks, merges,
              recirculations, list_emits);
+    $display("tb_topk: %0d tokens left the network before the head query's last block arrived", early_tokens);
+    if (early_tokens == 0) begin
+      errors++;
+      $display("tb_topk: no token left the network ahead of its query's counts");
+    end
     if (rate_checks == 0 || mid_query_flushes == 0) begin
       errors++;
       $display("tb_topk: no rate check or no flush in mid-query was run");
