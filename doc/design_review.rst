@@ -191,3 +191,68 @@ the specification before the affected unit was written.
        write. RESUME goes on with the next one, and software requeues a job
        to retry it.
      - ring_resume and ring_status_slverr.
+
+Selector schedule review
+------------------------
+
+The selector's schedule was changed after the units were written, so that a
+query of B blocks takes at most B + 2 cycles (see Changes from the reviewed
+plan in the Tychy-PTA design). A reviewer who had only the requirements and
+the new schedule worked queries of 1, 2, 3, 13 and 14 blocks back to back
+and in mixed orders, a last merge that meets a token still in flight, a
+flush in mid-query, k changing between jobs and output backpressure, by hand
+and with a cycle model of the rules. Those cases passed except for the
+findings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - Queries of 14, 1, 1 and 1 blocks repeat back to back. The three
+       1-block results finish while the 14-block query still merges, park
+       as younger results, and fill three of four list registers. Tokens of
+       the next query recirculate, the token count holds pairs back, and the
+       pattern takes 29 cycles against a budget of 25.
+     - Missed target
+     - Five list registers and a token limit of 9. The selector unit test
+       failed this case with four registers and a limit of 7.
+     - Unit topk: rate14_1_1_1 and rate13_1_1_1 at k = 8, 16 and 32, which
+       fail when the run exceeds B + 2 cycles a query.
+   * - DR-21
+     - The completion test compares a token's weight with the front of the
+       query FIFO, which holds the head's counts only after its last block
+       has arrived. A first token of a long query could match a stale entry
+       and be emitted as a result.
+     - Data corruption
+     - Rules 1 and 5 require the head's counts to be present. The RTL
+       already qualified both rules with the valid of the front entry, and
+       the description now says so.
+     - Unit topk: early segments (2, 30, 1 and 24 blocks) and long
+       segments. With the qualification removed in a local edit that was
+       not kept, the test reported wrong results. The test counts tokens that leave ahead of their
+       query's counts (399 in one run) and fails if there are none.
+   * - DR-22
+     - A flush after 5 of 14 blocks. The flush list did not name the running
+       block, key and cap counts of the query being received. If they
+       survived, the next query would never become complete and the
+       selector would hang.
+     - Hang
+     - The counts are cleared by the flush, and the first block of a query
+       restarts them in any case. The description now names them.
+     - Unit topk: every third segment is flushed in mid-query (17 in one
+       run), then run again whole and checked.
+   * - DR-23
+     - The description allowed 30 blocks a query while the requirements cap
+       a query at 256 candidates, so the widths of the counts could not be
+       checked.
+     - Unclear description
+     - None in the design. The description now says that a block holds two
+       page entries with lanes valid below the use count, that the cap is
+       applied when the group is built, and that counts are 5 and 9 bits.
+     - Unit topk: long segments of 17 to 30 blocks at k = 8, 16 and 32.
