@@ -70,8 +70,9 @@ module ty_topk
   logic        [QUEUE_CNT_W-1:0] queue_kept;
 
   // Schedule
-  op_kind_e                      op_kind;
-  logic                          op_single;
+  logic                          op_a_out;
+  logic                          op_a_queue;
+  logic                          op_b_queue;
   logic        [  LIST_REGS-1:0] op_partner;
   logic                          op_valid;
   tok_meta_t                     op_meta;
@@ -244,8 +245,9 @@ module ty_topk
       .o_queue_count(queue_count),
       .o_queue_pop  (queue_pop),
       .o_queue_push (queue_push),
-      .o_op_kind    (op_kind),
-      .o_op_single  (op_single),
+      .o_op_a_out   (op_a_out),
+      .o_op_a_queue (op_a_queue),
+      .o_op_b_queue (op_b_queue),
       .o_op_partner (op_partner),
       .o_op_valid   (op_valid),
       .o_op_meta    (op_meta),
@@ -272,22 +274,12 @@ module ty_topk
   always_comb begin
     net_a = {MERGE_W{ENT_NONE}};
     net_b = {MERGE_W{ENT_NONE}};
-    unique case (op_kind)
-      OP_PAIR: begin
-        net_a[BLOCK_W-1:0] = queue_r[0];
-        if (!op_single) net_b[BLOCK_W-1:0] = queue_r[1];
-      end
-      OP_MERGE: begin
-        net_a = out_tok_ent;
-        for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-          if (op_partner[reg_idx]) net_b = list_r[reg_idx];
-        end
-      end
-      OP_RECIRC: begin
-        net_a = out_tok_ent;
-      end
-      default: ;
-    endcase
+    if (op_a_out) net_a = out_tok_ent;
+    if (op_a_queue) net_a[BLOCK_W-1:0] = queue_r[0];
+    if (op_b_queue) net_b[BLOCK_W-1:0] = queue_r[1];
+    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+      if (op_partner[reg_idx]) net_b = list_r[reg_idx];
+    end
   end
 
   ty_topk_merge #(
@@ -403,7 +395,7 @@ module ty_topk
     u_sched.tokens_r == TOKEN_CNT_W'($countones(
       u_merge.valid_r
   )) + TOKEN_CNT_W'($countones(
-      u_sched.lr_valid_r
+      u_sched.list_valid_r
   )));
   a_result_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -52,9 +52,12 @@ package ty_topk_pkg;
     OP_RECIRC = 2'd3
   } op_kind_e;
 
-  // Choice for the next cycle, held in a register
+  // Choice for the next cycle, held in a register with its operand selects decoded
   typedef struct packed {
     op_kind_e             kind;
+    logic                 a_out;
+    logic                 a_queue;
+    logic                 b_queue;
     logic                 single;
     logic [LIST_REGS-1:0] partner;
     logic                 park;

@@ -25,8 +25,9 @@ module ty_topk_sched
     output logic [            1:0] o_queue_pop,
     output logic                   o_queue_push,
 
-    output op_kind_e                  o_op_kind,
-    output logic                      o_op_single,
+    output logic                      o_op_a_out,
+    output logic                      o_op_a_queue,
+    output logic                      o_op_b_queue,
     output logic      [LIST_REGS-1:0] o_op_partner,
     output logic                      o_op_valid,
     output tok_meta_t                 o_op_meta,
@@ -37,27 +38,27 @@ module ty_topk_sched
 );
 
   // Decision
-  decision_t                   dec_r;
-  decision_t                   dec_nxt;
+  decision_t                   decision_r;
+  decision_t                   decision_nxt;
 
   // Block queue
-  logic      [QUEUE_CNT_W-1:0] q_count_r;
-  logic      [QUEUE_CNT_W-1:0] q_count_nxt;
-  logic      [QUEUE_CNT_W-1:0] q_kept;
-  tag_t      [QUEUE_DEPTH-1:0] q_tag_r;
-  tag_t      [QUEUE_DEPTH-1:0] q_tag_nxt;
-  logic      [QUEUE_DEPTH-1:0] q_last_r;
-  logic      [QUEUE_DEPTH-1:0] q_last_nxt;
+  logic      [QUEUE_CNT_W-1:0] queue_count_r;
+  logic      [QUEUE_CNT_W-1:0] queue_count_nxt;
+  logic      [QUEUE_CNT_W-1:0] queue_kept;
+  tag_t      [QUEUE_DEPTH-1:0] queue_tag_r;
+  tag_t      [QUEUE_DEPTH-1:0] queue_tag_nxt;
+  logic      [QUEUE_DEPTH-1:0] queue_last_r;
+  logic      [QUEUE_DEPTH-1:0] queue_last_nxt;
   logic      [            1:0] pop;
   logic                        push;
 
   // List registers
-  logic      [  LIST_REGS-1:0] lr_valid_r;
-  logic      [  LIST_REGS-1:0] lr_valid_nxt;
-  tag_t      [  LIST_REGS-1:0] lr_tag_r;
-  tag_t      [  LIST_REGS-1:0] lr_tag_nxt;
-  weight_t   [  LIST_REGS-1:0] lr_weight_r;
-  logic      [  LIST_REGS-1:0] lr_complete;
+  logic      [  LIST_REGS-1:0] list_valid_r;
+  logic      [  LIST_REGS-1:0] list_valid_nxt;
+  tag_t      [  LIST_REGS-1:0] list_tag_r;
+  tag_t      [  LIST_REGS-1:0] list_tag_nxt;
+  weight_t   [  LIST_REGS-1:0] list_weight_r;
+  logic      [  LIST_REGS-1:0] list_complete;
   logic      [  LIST_REGS-1:0] merge_free;
 
   // Head query and tokens
@@ -73,46 +74,46 @@ module ty_topk_sched
   logic                        op_pair;
   logic                        op_merge;
 
-  assign op_pair = (dec_r.kind == OP_PAIR);
-  assign op_merge = (dec_r.kind == OP_MERGE);
+  assign op_pair = (decision_r.kind == OP_PAIR);
+  assign op_merge = (decision_r.kind == OP_MERGE);
 
-  // Queue: pop what this cycle's pair takes, then push the sorted block if there is room
-  assign pop = op_pair ? (dec_r.single ? 2'd1 : 2'd2) : 2'd0;
-  assign q_kept = q_count_r - QUEUE_CNT_W'(pop);
-  assign push = i_sort_valid && (q_kept < QUEUE_CNT_W'(QUEUE_DEPTH));
-  assign o_sort_adv = !i_sort_valid || (q_kept < QUEUE_CNT_W'(QUEUE_DEPTH));
-  assign q_count_nxt = q_kept + QUEUE_CNT_W'(push);
+  // Pop what this cycle's pair takes and append the sorted block if there is room
+  assign pop = op_pair ? (decision_r.single ? 2'd1 : 2'd2) : 2'd0;
+  assign queue_kept = queue_count_r - QUEUE_CNT_W'(pop);
+  assign push = i_sort_valid && (queue_kept < QUEUE_CNT_W'(QUEUE_DEPTH));
+  assign o_sort_adv = !i_sort_valid || (queue_kept < QUEUE_CNT_W'(QUEUE_DEPTH));
+  assign queue_count_nxt = queue_kept + QUEUE_CNT_W'(push);
 
   always_comb begin
-    q_tag_nxt  = q_tag_r;
-    q_last_nxt = q_last_r;
+    queue_tag_nxt  = queue_tag_r;
+    queue_last_nxt = queue_last_r;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if ((pop == 2'd1) && (entry + 1 < QUEUE_DEPTH)) begin
-        q_tag_nxt[entry]  = q_tag_r[entry+1];
-        q_last_nxt[entry] = q_last_r[entry+1];
+        queue_tag_nxt[entry]  = queue_tag_r[entry+1];
+        queue_last_nxt[entry] = queue_last_r[entry+1];
       end else if ((pop == 2'd2) && (entry + 2 < QUEUE_DEPTH)) begin
-        q_tag_nxt[entry]  = q_tag_r[entry+2];
-        q_last_nxt[entry] = q_last_r[entry+2];
+        queue_tag_nxt[entry]  = queue_tag_r[entry+2];
+        queue_last_nxt[entry] = queue_last_r[entry+2];
       end
-      if (push && (QUEUE_CNT_W'(entry) == q_kept)) begin
-        q_tag_nxt[entry]  = i_sort_meta.tag;
-        q_last_nxt[entry] = i_sort_meta.last;
+      if (push && (QUEUE_CNT_W'(entry) == queue_kept)) begin
+        queue_tag_nxt[entry]  = i_sort_meta.tag;
+        queue_last_nxt[entry] = i_sort_meta.last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      q_count_r <= '0;
+      queue_count_r <= '0;
     end else begin
-      q_count_r <= q_count_nxt;
+      queue_count_r <= queue_count_nxt;
     end
   end
 
-  // Queue tags and last flags are qualified by the count
+  // Tags and last flags, not reset
   always_ff @(posedge i_clk) begin
-    q_tag_r  <= q_tag_nxt;
-    q_last_r <= q_last_nxt;
+    queue_tag_r  <= queue_tag_nxt;
+    queue_last_r <= queue_last_nxt;
   end
 
   // Emit the head query's complete result from the network or from its list register
@@ -121,38 +122,38 @@ module ty_topk_sched
   assign emit_out = out_complete && i_out_free;
 
   for (genvar reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin : g_complete
-    assign lr_complete[reg_idx] = lr_valid_r[reg_idx] && (lr_tag_r[reg_idx] == head_tag_r)
-        && i_head_valid && (lr_weight_r[reg_idx] == i_head_blocks);
+    assign list_complete[reg_idx] = list_valid_r[reg_idx] && (list_tag_r[reg_idx] == head_tag_r)
+        && i_head_valid && (list_weight_r[reg_idx] == i_head_blocks);
   end
 
-  assign emit_list    = (i_out_free && !emit_out) ? lr_complete : '0;
-  assign emit         = emit_out || (emit_list != '0);
+  assign emit_list      = (i_out_free && !emit_out) ? list_complete : '0;
+  assign emit           = emit_out || (emit_list != '0);
 
   // Park the leaving token where the decision put it, unless it is emitted
-  assign park         = dec_r.park && !emit_out;
-  assign o_list_load  = park ? dec_r.park_sel : '0;
-  assign merge_free   = op_merge ? dec_r.partner : '0;
+  assign park           = decision_r.park && !emit_out;
+  assign o_list_load    = park ? decision_r.park_sel : '0;
+  assign merge_free     = op_merge ? decision_r.partner : '0;
 
-  assign lr_valid_nxt = (lr_valid_r & ~merge_free & ~emit_list) | o_list_load;
+  assign list_valid_nxt = (list_valid_r & ~merge_free & ~emit_list) | o_list_load;
   always_comb begin
-    lr_tag_nxt = lr_tag_r;
+    list_tag_nxt = list_tag_r;
     for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-      if (o_list_load[reg_idx]) lr_tag_nxt[reg_idx] = i_out_meta.tag;
+      if (o_list_load[reg_idx]) list_tag_nxt[reg_idx] = i_out_meta.tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      lr_valid_r <= '0;
+      list_valid_r <= '0;
     end else begin
-      lr_valid_r <= lr_valid_nxt;
+      list_valid_r <= list_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lr_tag_r <= lr_tag_nxt;
+    list_tag_r <= list_tag_nxt;
     for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-      if (o_list_load[reg_idx]) lr_weight_r[reg_idx] <= i_out_meta.weight;
+      if (o_list_load[reg_idx]) list_weight_r[reg_idx] <= i_out_meta.weight;
     end
   end
 
@@ -181,64 +182,69 @@ module ty_topk_sched
     logic                 recirc;
     logic                 pair_ready;
 
-    free     = ~lr_valid_nxt;
+    free     = ~list_valid_nxt;
     one_free = (free != '0);
     two_free = (free & (free - 1'b1)) != '0;
     for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-      partner[reg_idx] = lr_valid_nxt[reg_idx] && (lr_tag_nxt[reg_idx] == i_pre_tag);
+      partner[reg_idx] = list_valid_nxt[reg_idx] && (list_tag_nxt[reg_idx] == i_pre_tag);
     end
 
     // A younger query leaves one register free for the head query
-    merge            = i_pre_valid && (partner != '0);
-    can_park         = two_free || (one_free && (i_pre_tag == head_tag_nxt));
-    recirc           = i_pre_valid && !merge && !can_park;
-    pair_ready       = (q_count_nxt >= QUEUE_CNT_W'(2)) || ((q_count_nxt != '0) && q_last_nxt[0]);
+    merge = i_pre_valid && (partner != '0);
+    can_park = two_free || (one_free && (i_pre_tag == head_tag_nxt));
+    recirc = i_pre_valid && !merge && !can_park;
+    pair_ready       = (queue_count_nxt >= QUEUE_CNT_W'(2)) || ((queue_count_nxt != '0) && queue_last_nxt[0]);
 
-    dec_nxt.single   = q_last_nxt[0];
-    dec_nxt.partner  = merge ? partner : '0;
-    dec_nxt.park     = i_pre_valid && !merge && can_park;
-    dec_nxt.park_sel = free & ~(free - 1'b1);
+    decision_nxt.single = queue_last_nxt[0];
+    decision_nxt.partner = merge ? partner : '0;
+    decision_nxt.park = i_pre_valid && !merge && can_park;
+    decision_nxt.park_sel = free & ~(free - 1'b1);
+    decision_nxt.a_out = merge || recirc;
+    decision_nxt.a_queue = !merge && !recirc && pair_ready && (tokens_nxt < TOKEN_CNT_W'(TOKEN_LIMIT));
+    decision_nxt.b_queue = decision_nxt.a_queue && !queue_last_nxt[0];
     if (merge) begin
-      dec_nxt.kind = OP_MERGE;
+      decision_nxt.kind = OP_MERGE;
     end else if (recirc) begin
-      dec_nxt.kind = OP_RECIRC;
-    end else if (pair_ready && (tokens_nxt < TOKEN_CNT_W'(TOKEN_LIMIT))) begin
-      dec_nxt.kind = OP_PAIR;
+      decision_nxt.kind = OP_RECIRC;
+    end else if (decision_nxt.a_queue) begin
+      decision_nxt.kind = OP_PAIR;
     end else begin
-      dec_nxt.kind = OP_NONE;
+      decision_nxt.kind = OP_NONE;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      dec_r <= '0;
+      decision_r <= '0;
     end else begin
-      dec_r <= dec_nxt;
+      decision_r <= decision_nxt;
     end
   end
 
   // Sideband of this cycle's operation
   always_comb begin
     o_op_meta = i_out_meta;
-    unique case (dec_r.kind)
+    unique case (decision_r.kind)
       OP_PAIR: begin
-        o_op_meta.tag    = q_tag_r[0];
-        o_op_meta.weight = dec_r.single ? TOKEN_WEIGHT_W'(1'b1) : TOKEN_WEIGHT_W'(2'd2);
+        o_op_meta.tag    = queue_tag_r[0];
+        o_op_meta.weight = decision_r.single ? TOKEN_WEIGHT_W'(1'b1) : TOKEN_WEIGHT_W'(2'd2);
       end
       OP_MERGE: begin
         for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-          if (dec_r.partner[reg_idx]) o_op_meta.weight = i_out_meta.weight + lr_weight_r[reg_idx];
+          if (decision_r.partner[reg_idx])
+            o_op_meta.weight = i_out_meta.weight + list_weight_r[reg_idx];
         end
       end
       default: ;
     endcase
   end
 
-  assign o_op_valid    = (dec_r.kind != OP_NONE);
-  assign o_op_kind     = dec_r.kind;
-  assign o_op_single   = dec_r.single;
-  assign o_op_partner  = dec_r.partner;
-  assign o_queue_count = q_count_r;
+  assign o_op_valid    = (decision_r.kind != OP_NONE);
+  assign o_op_a_out    = decision_r.a_out;
+  assign o_op_a_queue  = decision_r.a_queue;
+  assign o_op_b_queue  = decision_r.b_queue;
+  assign o_op_partner  = decision_r.partner;
+  assign o_queue_count = queue_count_r;
   assign o_queue_pop   = pop;
   assign o_queue_push  = push;
   assign o_emit        = emit;
@@ -249,16 +255,16 @@ module ty_topk_sched
   logic [LIST_REGS-1:0] now_free;
 
   for (genvar reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin : g_now
-    assign now_partner[reg_idx] = lr_valid_r[reg_idx] && (lr_tag_r[reg_idx] == i_out_meta.tag);
+    assign now_partner[reg_idx] = list_valid_r[reg_idx] && (list_tag_r[reg_idx] == i_out_meta.tag);
   end
-  assign now_free = ~lr_valid_r;
+  assign now_free = ~list_valid_r;
 
   logic shared_tag;
   always_comb begin
     shared_tag = 1'b0;
     for (int first = 0; first < LIST_REGS; first++) begin
       for (int second = first + 1; second < LIST_REGS; second++) begin
-        if (lr_valid_r[first] && lr_valid_r[second] && (lr_tag_r[first] == lr_tag_r[second]))
+        if (list_valid_r[first] && list_valid_r[second] && (list_tag_r[first] == list_tag_r[second]))
           shared_tag = 1'b1;
       end
     end
@@ -266,32 +272,36 @@ module ty_topk_sched
 
   a_decision_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (op_merge == (i_out_valid && now_partner != '0)) && (!op_merge || dec_r.partner == now_partner));
+    (op_merge == (i_out_valid && now_partner != '0)) && (!op_merge || decision_r.partner == now_partner));
   a_token_handled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_out_valid |-> dec_r.park || op_merge || (dec_r.kind == OP_RECIRC));
+    i_out_valid |-> decision_r.park || op_merge || (decision_r.kind == OP_RECIRC));
   a_no_token_no_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !i_out_valid |-> !dec_r.park && (dec_r.kind inside {OP_NONE, OP_PAIR}));
+    !i_out_valid |-> !decision_r.park && (decision_r.kind inside {OP_NONE, OP_PAIR}));
   a_park_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) dec_r.park |-> $onehot(
-      dec_r.park_sel
-  ) && ((dec_r.park_sel & now_free) != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) decision_r.park |-> $onehot(
+      decision_r.park_sel
+  ) && ((decision_r.park_sel & now_free) != '0));
   a_head_never_recirculates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_out_valid && (i_out_meta.tag == head_tag_r) |-> dec_r.kind != OP_RECIRC);
+    i_out_valid && (i_out_meta.tag == head_tag_r) |-> decision_r.kind != OP_RECIRC);
   a_complete_parks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) out_complete |-> dec_r.park);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) out_complete |-> decision_r.park);
   a_one_register_per_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !shared_tag);
   a_pair_blocks_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    op_pair |-> (q_count_r >= QUEUE_CNT_W'(pop)) && (dec_r.single == q_last_r[0]));
+    op_pair |-> (queue_count_r >= QUEUE_CNT_W'(pop)) && (decision_r.single == queue_last_r[0]));
   a_pair_same_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    op_pair && !dec_r.single |-> (q_tag_r[0] == q_tag_r[1]) && !q_last_r[0]);
+    op_pair && !decision_r.single |-> (queue_tag_r[0] == queue_tag_r[1]) && !queue_last_r[0]);
+  a_selects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (decision_r.a_out == (decision_r.kind inside {OP_MERGE, OP_RECIRC})) && (decision_r.a_queue == op_pair)
+    && (decision_r.b_queue == (op_pair && !decision_r.single)));
   a_queue_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) q_count_r <= QUEUE_CNT_W'(QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) queue_count_r <= QUEUE_CNT_W'(QUEUE_DEPTH));
   a_token_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) tokens_r <= TOKEN_CNT_W'(TOKEN_LIMIT));
   a_emit_one :

@@ -222,7 +222,7 @@ module tb_topk;
     if (rst_n && !flush) begin
       if (u_topk.u_sched.park) parks++;
       if (u_topk.u_sched.op_merge) merges++;
-      if (u_topk.u_sched.dec_r.kind == ty_topk_pkg::OP_RECIRC) recirculations++;
+      if (u_topk.u_sched.decision_r.kind == ty_topk_pkg::OP_RECIRC) recirculations++;
       if (u_topk.u_sched.emit_list != '0) list_emits++;
       if (u_topk.out_tok_valid && !u_topk.info_valid) early_tokens++;
     end
