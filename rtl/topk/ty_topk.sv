@@ -64,6 +64,7 @@ module ty_topk
   block_t                        sort_ent;
   blk_meta_t                     sort_meta;
   block_t      [QUEUE_DEPTH-1:0] queue_r;
+  block_t      [QUEUE_DEPTH-1:0] queue_nxt;
   logic        [QUEUE_CNT_W-1:0] queue_count;
   logic        [            1:0] queue_pop;
   logic                          queue_push;
@@ -72,8 +73,8 @@ module ty_topk
   // Schedule
   logic                          op_a_out;
   logic                          op_a_queue;
-  logic                          op_b_queue;
-  logic        [  LIST_REGS-1:0] op_partner;
+  logic                          next_b_queue;
+  logic        [  LIST_REGS-1:0] next_partner;
   logic                          op_valid;
   tok_meta_t                     op_meta;
   logic        [  LIST_REGS-1:0] list_load;
@@ -83,7 +84,8 @@ module ty_topk
 
   // Merge network and list registers
   list_t                         net_a;
-  list_t                         net_b;
+  list_t                         operand_b_nxt;
+  list_t                         operand_b_r;
   logic                          out_tok_valid;
   list_t                         out_tok_ent;
   tok_meta_t                     out_tok_meta;
@@ -229,57 +231,71 @@ module ty_topk
 
   // Schedule
   ty_topk_sched u_sched (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_out_valid  (out_tok_valid),
-      .i_out_meta   (out_tok_meta),
-      .i_pre_valid  (pre_tok_valid),
-      .i_pre_tag    (pre_tok_meta.tag),
-      .i_sort_valid (sort_valid),
-      .i_sort_meta  (sort_meta),
-      .o_sort_adv   (sort_adv),
-      .i_head_valid (info_valid),
-      .i_head_blocks(info.blocks),
-      .i_out_free   (out_free),
-      .o_queue_count(queue_count),
-      .o_queue_pop  (queue_pop),
-      .o_queue_push (queue_push),
-      .o_op_a_out   (op_a_out),
-      .o_op_a_queue (op_a_queue),
-      .o_op_b_queue (op_b_queue),
-      .o_op_partner (op_partner),
-      .o_op_valid   (op_valid),
-      .o_op_meta    (op_meta),
-      .o_list_load  (list_load),
-      .o_emit       (emit),
-      .o_emit_list  (emit_list)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_out_valid   (out_tok_valid),
+      .i_out_meta    (out_tok_meta),
+      .i_pre_valid   (pre_tok_valid),
+      .i_pre_tag     (pre_tok_meta.tag),
+      .i_sort_valid  (sort_valid),
+      .i_sort_meta   (sort_meta),
+      .o_sort_adv    (sort_adv),
+      .i_head_valid  (info_valid),
+      .i_head_blocks (info.blocks),
+      .i_out_free    (out_free),
+      .o_queue_count (queue_count),
+      .o_queue_pop   (queue_pop),
+      .o_queue_push  (queue_push),
+      .o_op_a_out    (op_a_out),
+      .o_op_a_queue  (op_a_queue),
+      .o_next_b_queue(next_b_queue),
+      .o_next_partner(next_partner),
+      .o_op_valid    (op_valid),
+      .o_op_meta     (op_meta),
+      .o_list_load   (list_load),
+      .o_emit        (emit),
+      .o_emit_list   (emit_list)
   );
 
   // Shift the block queue by the blocks taken and append the sorted block
   assign queue_kept = queue_count - QUEUE_CNT_W'(queue_pop);
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    queue_nxt = queue_r;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if ((queue_pop == 2'd1) && (entry + 1 < QUEUE_DEPTH)) begin
-        queue_r[entry] <= queue_r[entry+1];
+        queue_nxt[entry] = queue_r[entry+1];
       end else if ((queue_pop == 2'd2) && (entry + 2 < QUEUE_DEPTH)) begin
-        queue_r[entry] <= queue_r[entry+2];
+        queue_nxt[entry] = queue_r[entry+2];
       end
-      if (queue_push && (QUEUE_CNT_W'(entry) == queue_kept)) queue_r[entry] <= sort_ent;
+      if (queue_push && (QUEUE_CNT_W'(entry) == queue_kept)) queue_nxt[entry] = sort_ent;
     end
   end
 
-  // Select the operands from flops only
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
+
+  // Select the second operand a cycle ahead, so that only the first one is multiplexed in front of
+  // the pair-min stage. A list register loaded this cycle is taken from the network output.
+  always_comb begin
+    operand_b_nxt = {MERGE_W{ENT_NONE}};
+    if (next_b_queue) operand_b_nxt[BLOCK_W-1:0] = queue_nxt[1];
+    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+      if (next_partner[reg_idx]) operand_b_nxt = list_load[reg_idx] ? out_tok_ent : list_r[reg_idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    operand_b_r <= operand_b_nxt;
+  end
+
+  // Select the first operand from flops only
   always_comb begin
     net_a = {MERGE_W{ENT_NONE}};
-    net_b = {MERGE_W{ENT_NONE}};
     if (op_a_out) net_a = out_tok_ent;
     if (op_a_queue) net_a[BLOCK_W-1:0] = queue_r[0];
-    if (op_b_queue) net_b[BLOCK_W-1:0] = queue_r[1];
-    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-      if (op_partner[reg_idx]) net_b = list_r[reg_idx];
-    end
   end
 
   ty_topk_merge #(
@@ -290,7 +306,7 @@ module ty_topk
       .i_flush    (i_flush),
       .i_valid    (op_valid),
       .i_a        (net_a),
-      .i_b        (net_b),
+      .i_b        (operand_b_r),
       .i_meta     (op_meta),
       .o_valid    (out_tok_valid),
       .o_ent      (out_tok_ent),
@@ -366,6 +382,18 @@ module ty_topk
   assign o_meta       = meta_r;
 
 `ifndef SYNTHESIS
+  list_t operand_b_now;
+
+  always_comb begin
+    operand_b_now = {MERGE_W{ENT_NONE}};
+    if (u_sched.decision_r.b_queue) operand_b_now[BLOCK_W-1:0] = queue_r[1];
+    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+      if (u_sched.decision_r.partner[reg_idx]) operand_b_now = list_r[reg_idx];
+    end
+  end
+
+  a_operand_b_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) op_valid |-> operand_b_r == operand_b_now);
   a_dist_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_dist_valid && !o_dist_ready |=> i_dist_valid && $stable(

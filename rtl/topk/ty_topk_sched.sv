@@ -27,8 +27,8 @@ module ty_topk_sched
 
     output logic                      o_op_a_out,
     output logic                      o_op_a_queue,
-    output logic                      o_op_b_queue,
-    output logic      [LIST_REGS-1:0] o_op_partner,
+    output logic                      o_next_b_queue,
+    output logic      [LIST_REGS-1:0] o_next_partner,
     output logic                      o_op_valid,
     output tok_meta_t                 o_op_meta,
 
@@ -239,16 +239,16 @@ module ty_topk_sched
     endcase
   end
 
-  assign o_op_valid    = (decision_r.kind != OP_NONE);
-  assign o_op_a_out    = decision_r.a_out;
-  assign o_op_a_queue  = decision_r.a_queue;
-  assign o_op_b_queue  = decision_r.b_queue;
-  assign o_op_partner  = decision_r.partner;
-  assign o_queue_count = queue_count_r;
-  assign o_queue_pop   = pop;
-  assign o_queue_push  = push;
-  assign o_emit        = emit;
-  assign o_emit_list   = emit_list;
+  assign o_op_valid     = (decision_r.kind != OP_NONE);
+  assign o_op_a_out     = decision_r.a_out;
+  assign o_op_a_queue   = decision_r.a_queue;
+  assign o_next_b_queue = decision_nxt.b_queue;
+  assign o_next_partner = decision_nxt.partner;
+  assign o_queue_count  = queue_count_r;
+  assign o_queue_pop    = pop;
+  assign o_queue_push   = push;
+  assign o_emit         = emit;
+  assign o_emit_list    = emit_list;
 
 `ifndef SYNTHESIS
   logic [LIST_REGS-1:0] now_partner;
