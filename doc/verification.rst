@@ -155,8 +155,11 @@ reference written from the specification.
        k = 32 gathers. kvc_dr01 plants the DR-01 fault on a copy and expects
        corrupted rows
    * - ty_topk
-     - Random blocks at k = 8, 16 and 32 against a NumPy sort, with ties and
-       fewer than k valid keys
+     - Random blocks at k = 8, 16 and 32 against a NumPy sort, with ties,
+       fewer than k valid keys and queries of up to 30 blocks, output
+       backpressure, flushes in mid-query and k changing between jobs. Runs
+       with the input always valid and the outputs always ready fail when
+       they exceed B + 2 cycles a query
    * - ty_attn, FP units
      - Random queries against a float64 reference for every (C, H) pair.
        Exp and reciprocal over their input range against float64

@@ -73,6 +73,7 @@ module ty_topk
   // Schedule
   logic                          op_a_out;
   logic                          op_a_queue;
+  logic                          op_a_none;
   logic                          next_b_queue;
   logic        [  LIST_REGS-1:0] next_partner;
   logic                          op_valid;
@@ -249,6 +250,7 @@ module ty_topk
       .o_queue_push  (queue_push),
       .o_op_a_out    (op_a_out),
       .o_op_a_queue  (op_a_queue),
+      .o_op_a_none   (op_a_none),
       .o_next_b_queue(next_b_queue),
       .o_next_partner(next_partner),
       .o_op_valid    (op_valid),
@@ -291,11 +293,15 @@ module ty_topk
     operand_b_r <= operand_b_nxt;
   end
 
-  // Select the first operand from flops only
+  // Select the first operand from flops only, as an AND-OR of one-hot selects
   always_comb begin
-    net_a = {MERGE_W{ENT_NONE}};
-    if (op_a_out) net_a = out_tok_ent;
-    if (op_a_queue) net_a[BLOCK_W-1:0] = queue_r[0];
+    for (int lane = 0; lane < MERGE_W; lane++) begin
+      net_a[lane] = op_a_out ? out_tok_ent[lane] : ENT_NONE;
+      if (lane < BLOCK_W) begin
+        net_a[lane] = ({$bits(sort_ent_t) {op_a_out}} & out_tok_ent[lane]) |
+            ({$bits(sort_ent_t) {op_a_queue}} & queue_r[0][lane]) | {$bits(sort_ent_t) {op_a_none}};
+      end
+    end
   end
 
   ty_topk_merge #(

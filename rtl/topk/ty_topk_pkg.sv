@@ -57,12 +57,15 @@ package ty_topk_pkg;
     op_kind_e             kind;
     logic                 a_out;
     logic                 a_queue;
+    logic                 a_none;
     logic                 b_queue;
     logic                 single;
     logic [LIST_REGS-1:0] partner;
     logic                 park;
     logic [LIST_REGS-1:0] park_sel;
   } decision_t;
+
+  localparam decision_t DECISION_IDLE = '{kind: OP_NONE, a_none: 1'b1, default: '0};
 
   // Compare levels of a bitonic sort of WIDTH inputs, in order
   function automatic int unsigned sort_levels(int unsigned width);

@@ -27,6 +27,7 @@ module ty_topk_sched
 
     output logic                      o_op_a_out,
     output logic                      o_op_a_queue,
+    output logic                      o_op_a_none,
     output logic                      o_next_b_queue,
     output logic      [LIST_REGS-1:0] o_next_partner,
     output logic                      o_op_valid,
@@ -202,6 +203,7 @@ module ty_topk_sched
     decision_nxt.a_out = merge || recirc;
     decision_nxt.a_queue = !merge && !recirc && pair_ready && (tokens_nxt < TOKEN_CNT_W'(TOKEN_LIMIT));
     decision_nxt.b_queue = decision_nxt.a_queue && !queue_last_nxt[0];
+    decision_nxt.a_none = !decision_nxt.a_out && !decision_nxt.a_queue;
     if (merge) begin
       decision_nxt.kind = OP_MERGE;
     end else if (recirc) begin
@@ -215,7 +217,7 @@ module ty_topk_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      decision_r <= '0;
+      decision_r <= DECISION_IDLE;
     end else begin
       decision_r <= decision_nxt;
     end
@@ -242,6 +244,7 @@ module ty_topk_sched
   assign o_op_valid     = (decision_r.kind != OP_NONE);
   assign o_op_a_out     = decision_r.a_out;
   assign o_op_a_queue   = decision_r.a_queue;
+  assign o_op_a_none    = decision_r.a_none;
   assign o_next_b_queue = decision_nxt.b_queue;
   assign o_next_partner = decision_nxt.partner;
   assign o_queue_count  = queue_count_r;
@@ -299,6 +302,7 @@ module ty_topk_sched
   a_selects :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (decision_r.a_out == (decision_r.kind inside {OP_MERGE, OP_RECIRC})) && (decision_r.a_queue == op_pair)
+    && (decision_r.a_none == (decision_r.kind == OP_NONE))
     && (decision_r.b_queue == (op_pair && !decision_r.single)));
   a_queue_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) queue_count_r <= QUEUE_CNT_W'(QUEUE_DEPTH));
