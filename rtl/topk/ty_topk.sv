@@ -26,6 +26,7 @@ module ty_topk
 );
 
   localparam int unsigned DIST_BLK_W = $bits(dist_blk_t);
+  localparam int unsigned ENT_W = $bits(sort_ent_t);
 
   // Job shape
   logic        [    SEL_CNT_W:0] k_count;
@@ -280,12 +281,38 @@ module ty_topk
   end
 
   // Select the second operand a cycle ahead, so that only the first one is multiplexed in front of
-  // the pair-min stage. A list register loaded this cycle is taken from the network output.
+  // the pair-min stage. The selects are decoded per source first, so that each fans out once.
   always_comb begin
-    operand_b_nxt = {MERGE_W{ENT_NONE}};
-    if (next_b_queue) operand_b_nxt[BLOCK_W-1:0] = queue_nxt[1];
-    for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
-      if (next_partner[reg_idx]) operand_b_nxt = list_load[reg_idx] ? out_tok_ent : list_r[reg_idx];
+    logic                   take_sort;
+    logic [QUEUE_DEPTH-1:1] take_queue;
+    logic [  LIST_REGS-1:0] take_list;
+    logic                   take_out;
+    logic                   fill_low;
+    logic                   fill_high;
+
+    take_sort = next_b_queue && queue_push && (queue_kept == QUEUE_CNT_W'(1));
+    for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
+      take_queue[entry] = next_b_queue && !take_sort && (int'(queue_pop) == entry - 1);
+    end
+    take_list = next_partner & ~list_load;
+    take_out  = (next_partner & list_load) != '0;
+    fill_high = (next_partner == '0);
+    fill_low  = fill_high && !next_b_queue;
+
+    for (int lane = 0; lane < MERGE_W; lane++) begin
+      operand_b_nxt[lane] = {ENT_W{take_out}} & out_tok_ent[lane];
+      for (int reg_idx = 0; reg_idx < LIST_REGS; reg_idx++) begin
+        operand_b_nxt[lane] |= {ENT_W{take_list[reg_idx]}} & list_r[reg_idx][lane];
+      end
+      if (lane < BLOCK_W) begin
+        operand_b_nxt[lane] |= {ENT_W{take_sort}} & sort_ent[lane];
+        for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
+          operand_b_nxt[lane] |= {ENT_W{take_queue[entry]}} & queue_r[entry][lane];
+        end
+        operand_b_nxt[lane] |= {ENT_W{fill_low}};
+      end else begin
+        operand_b_nxt[lane] |= {ENT_W{fill_high}};
+      end
     end
   end
 
@@ -298,8 +325,8 @@ module ty_topk
     for (int lane = 0; lane < MERGE_W; lane++) begin
       net_a[lane] = op_a_out ? out_tok_ent[lane] : ENT_NONE;
       if (lane < BLOCK_W) begin
-        net_a[lane] = ({$bits(sort_ent_t) {op_a_out}} & out_tok_ent[lane]) |
-            ({$bits(sort_ent_t) {op_a_queue}} & queue_r[0][lane]) | {$bits(sort_ent_t) {op_a_none}};
+        net_a[lane] = ({ENT_W{op_a_out}} & out_tok_ent[lane]) |
+            ({ENT_W{op_a_queue}} & queue_r[0][lane]) | {ENT_W{op_a_none}};
       end
     end
   end

@@ -267,8 +267,7 @@ module ty_topk_sched
     shared_tag = 1'b0;
     for (int first = 0; first < LIST_REGS; first++) begin
       for (int second = first + 1; second < LIST_REGS; second++) begin
-        if (list_valid_r[first] && list_valid_r[second] && (list_tag_r[first] == list_tag_r[second]))
-          shared_tag = 1'b1;
+        shared_tag |= list_valid_r[first] && list_valid_r[second] && (list_tag_r[first] == list_tag_r[second]);
       end
     end
   end
