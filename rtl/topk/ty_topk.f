@@ -1,3 +1,6 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
 rtl/topk/ty_topk_pkg.sv
 rtl/topk/ty_topk_ce.sv
 rtl/topk/ty_topk_sort16.sv
