@@ -59,9 +59,10 @@ First review
      - Missed target
      - A fill reads only the page's valid points and one or two coordinate
        beats, sized by the page's own count.
-     - target_rate measures 1.07 page fetches per distinct page. A capped and
-       an uncapped query sharing a partly used page has no directed test
-       yet.
+     - target_rate and the four target_rate scene tests measure page fetches
+       per distinct page. attn_shared_page and attn_shared_page_fast run a
+       capped query that fills a partly used page and a later uncapped query
+       that hits it and selects all of its points.
    * - DR-06
      - Three partial lists with a three-cycle recurrence need two 51-bit
        compare levels in one stage.
