@@ -39,7 +39,7 @@ module ty_attn_sm_exp
     logic                last;
     query_idx_t          qidx;
     logic [ROWS_W-1:0]   rows;
-    logic [ROWS_W-1:0]   row;
+    logic [MAX_H-1:0]    chain;
     logic [ROW_KEYS-1:0] key_valid;
     logic [SM_LANES-1:0] lane_ok;
   } ctl_t;
@@ -75,7 +75,9 @@ module ty_attn_sm_exp
     ctl.last      = i_row.last;
     ctl.qidx      = i_max.qidx;
     ctl.rows      = i_max.rows;
-    ctl.row       = row_r;
+    // Decide the running-sum select at issue, one copy per head, so the
+    // select reaches each head's adder from a flop with a small fan-out
+    ctl.chain     = {MAX_H{row_r >= ROWS_W'(PARTIALS)}};
     ctl.key_valid = i_row.key_valid;
     for (int l = 0; l < SM_LANES; l++) begin
       ctl.lane_ok[l] = i_row.key_valid[l/MAX_H] && ((l % MAX_H) < (1 << i_h_log2));
@@ -213,7 +215,7 @@ module ty_attn_sm_exp
 
   always_comb begin
     for (int h = 0; h < MAX_H; h++) begin
-      run_in[h] = (sum_ctl.row >= ROWS_W'(PARTIALS)) ? run_sum[h] : FP_ZERO;
+      run_in[h] = sum_ctl.chain[h] ? run_sum[h] : FP_ZERO;
     end
   end
 
