@@ -41,11 +41,12 @@ SYNTH_RUN = mkdir -p $(4) && \
 ELAB_MACRO_ARGS = $(foreach model,$(TY_MACRO_MODELS),--ours $(model)) \
   $(foreach macro,$(TY_MACROS),--blackbox $(macro))
 
-# Layout under OpenROAD-flow-scripts with laypnr in place of openroad
+# Layout under OpenROAD-flow-scripts with laypnr in place of openroad, on PNR_CORES cores a run
+PNR_CORES ?= 4
 # $(call PNR_RUN,top,netlist,work folder,flow target)
 PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   OPENROAD_EXE=$$(command -v laypnr) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) \
-  WORK_HOME=$(abspath $(3)) NUM_CORES=$$(nproc) $(4)
+  WORK_HOME=$(abspath $(3)) NUM_CORES=$(PNR_CORES) $(4)
 
 # Routed netlist of a layout run
 # $(call PNR_NETLIST,top,work folder)
