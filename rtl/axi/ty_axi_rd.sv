@@ -73,20 +73,28 @@ module ty_axi_rd
     grant     = '0;
     grant_any = 1'b0;
     for (int step = RD_CLIENTS - 1; step >= 0; step--) begin
-      int unsigned client;
-      client = int'(prio_r) + step;
-      if (client >= RD_CLIENTS) client -= RD_CLIENTS;
-      if (i_req_valid[client]) begin
-        grant     = CLIENT_W'(client);
-        grant_any = 1'b1;
+      int unsigned position;
+      position = int'(prio_r) + step;
+      if (position >= RD_CLIENTS) position -= RD_CLIENTS;
+      for (int client = 0; client < RD_CLIENTS; client++) begin
+        if (position == client && i_req_valid[client]) begin
+          grant     = CLIENT_W'(client);
+          grant_any = 1'b1;
+        end
       end
     end
   end
 
+  // Select the granted request by comparison, so that no index passes the client count
   always_comb begin
-    grant_ar.id   = rd_id_base(int'(grant)) + AXI_ID_W'(i_req[grant].sub_id);
-    grant_ar.addr = i_req[grant].addr;
-    grant_ar.len  = i_req[grant].len;
+    grant_ar = '0;
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      if (grant == CLIENT_W'(client)) begin
+        grant_ar.id   = rd_id_base(client) + AXI_ID_W'(i_req[client].sub_id);
+        grant_ar.addr = i_req[client].addr;
+        grant_ar.len  = i_req[client].len;
+      end
+    end
   end
 
   assign accept = grant_any && ar_in_ready && !i_flush && i_rst_n;

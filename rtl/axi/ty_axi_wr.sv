@@ -110,6 +110,7 @@ module ty_axi_wr
   logic     [    FILL_W-1:0]            committed_r;
   logic     [    FILL_W-1:0]            written_r;
   logic     [    FILL_W-1:0]            aw_beats;
+  buf_ent_t [2**PTR_W-1:0]              buf_padded;
   buf_ent_t                             w_head;
   logic     [     CNT_W-1:0]            w_bursts_r;
   logic                                 w_fire;
@@ -133,12 +134,14 @@ module ty_axi_wr
     grant     = '0;
     grant_any = 1'b0;
     for (int step = WR_CLIENTS - 1; step >= 0; step--) begin
-      int unsigned client;
-      client = int'(prio_r) + step;
-      if (client >= WR_CLIENTS) client -= WR_CLIENTS;
-      if (i_req_valid[client]) begin
-        grant     = CLIENT_W'(client);
-        grant_any = 1'b1;
+      int unsigned position;
+      position = int'(prio_r) + step;
+      if (position >= WR_CLIENTS) position -= WR_CLIENTS;
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        if (position == client && i_req_valid[client]) begin
+          grant     = CLIENT_W'(client);
+          grant_any = 1'b1;
+        end
       end
     end
   end
@@ -291,7 +294,9 @@ module ty_axi_wr
   end
 
   // Stream W for committed bursts, back to back
-  assign w_head = buf_r[rd_ptr_r];
+  // Read through a copy padded to the pointer's range, because pointers past the buffer never occur but would read x
+  assign buf_padded = (2 ** PTR_W * $bits(buf_ent_t))'(buf_r);
+  assign w_head = buf_padded[rd_ptr_r];
   assign w_fire = o_m_axi_wvalid && i_m_axi_wready;
 
   always_ff @(posedge i_clk) begin
