@@ -58,11 +58,11 @@ clean:
 
 # Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner
 UNIT      ?= ty_pta_top
-SYNTH_F   ?= $(if $(filter ty_pta_top,$(UNIT)),$(RTL_F),rtl/$(UNIT:ty_%=%)/$(UNIT).f)
+SYNTH_F   ?= $(RTL_F)
 SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 PNR_DIR   := $(SYNTH_DIR)/pnr
 
-.PHONY: synth equiv pnr
+.PHONY: synth equiv pnr pnr-all pnr-report
 
 synth:
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
@@ -73,5 +73,47 @@ equiv: synth
 
 # Layout of one unit to GDS, then the routed netlist against its RTL
 pnr: synth
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	git describe --always --dirty > $(PNR_DIR)/commit.txt
 	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
 	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+
+# Units laid out one by one, the selector last
+PNR_UNITS ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
+PNR_JOBS  ?= 2
+
+# Sources behind each unit, so that pnr-all redoes only the units whose sources changed
+PNR_COMMON     := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
+  $(wildcard syn/*.sdc syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run
+pnr_sources     = $(PNR_COMMON) $(wildcard $(PNR_SOURCES_$(1)))
+PNR_SOURCES_ty_regs   := rtl/cmd/ty_regs.sv
+PNR_SOURCES_ty_cmd    := rtl/cmd/ty_cmd.sv rtl/cmd/ty_cmd_check.sv
+PNR_SOURCES_ty_axi_rd := rtl/axi/ty_axi_rd.sv
+PNR_SOURCES_ty_axi_wr := rtl/axi/ty_axi_wr.sv
+PNR_SOURCES_ty_build  := rtl/build/*.sv
+PNR_SOURCES_ty_hash   := rtl/hash/*.sv
+PNR_SOURCES_ty_qry    := rtl/qry/*.sv
+PNR_SOURCES_ty_kvc    := rtl/kvc/*.sv
+PNR_SOURCES_ty_dist   := rtl/dist/*.sv
+PNR_SOURCES_ty_topk   := rtl/topk/*.sv
+PNR_SOURCES_ty_attn   := rtl/attn/*.sv
+PNR_SOURCES_ty_out    := rtl/out/*.sv
+
+# Every unit, PNR_JOBS at a time; a unit's stamp is written only when its layout and proof pass
+pnr-all:
+	$(MAKE) -k -j $(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(BUILD)/synth/$(unit)/pnr.stamp); \
+	  status=$$?; python3 syn/pnr_report.py $(PNR_UNITS); exit $$(( status | $$? ))
+
+.SECONDEXPANSION:
+$(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "pnr: $* started, log in $(@D)/pnr.log"
+	$(MAKE) --no-print-directory -j 1 pnr UNIT=$* > $(@D)/pnr.log 2>&1 || \
+	  { echo "pnr: $* failed, see $(@D)/pnr.log"; exit 1; }
+	@touch $@
+
+# Layout figures of the units that have run
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_UNITS)

@@ -27,8 +27,13 @@ export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
+# Spread the read master's 978 ports over a larger die, because at 50% its edge holds only 968
+ifeq ($(DESIGN_NAME),ty_axi_rd)
+  export CORE_UTILIZATION = 30
+endif
+
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 
-# Print setup and hold slack of each corner at the end
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
+# Report slack by corner, cell counts, routing and the final rule check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl

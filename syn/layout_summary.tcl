@@ -1,9 +1,79 @@
-# Slack at each corner
+# Layout summary
 
-# Report the worst setup and hold endpoint of every corner
+# Print the worst setup and hold endpoint of every corner
 foreach corner $::env(CORNERS) {
   puts "Corner $corner, setup"
   report_checks -path_delay max -corner $corner -group_path_count 1 -format end
   puts "Corner $corner, hold"
   report_checks -path_delay min -corner $corner -group_path_count 1 -format end
 }
+
+# Count cells, flops and macros, leaving out taps and fillers
+set block [ord::get_db_block]
+set cell_count 0
+set flop_count 0
+set macro_count 0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]]} {
+    continue
+  }
+  incr cell_count
+  if {[$master isBlock]} {
+    incr macro_count
+  } elseif {[$master isSequential]} {
+    incr flop_count
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+# Count the signal nets with two or more pins and those with wires
+set net_count 0
+set routed_count 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr net_count
+  if {[$net getWire] ne "NULL" && [$net getWire] ne ""} {
+    incr routed_count
+  }
+}
+
+# Check the final layout against the router's rules
+set drc_report $::env(REPORTS_DIR)/6_drc.rpt
+drt::check_drc -output_file $drc_report
+set drc_count 0
+set channel [open $drc_report r]
+foreach line [split [read $channel] "\n"] {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr drc_count
+  }
+}
+close $channel
+if {$drc_count == 0 && [file size $drc_report] > 0} {
+  set drc_count unparsed
+}
+
+# Write the figures that syn/pnr_report.py reads
+set channel [open $::env(REPORTS_DIR)/6_summary.txt w]
+puts $channel "design $::env(DESIGN_NAME)"
+puts $channel "cells $cell_count"
+puts $channel "flops $flop_count"
+puts $channel "macros $macro_count"
+puts $channel [format "area_um2 %.1f" $cell_area]
+foreach corner $::env(CORNERS) {
+  puts $channel [format "setup_%s_ps %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $channel [format "hold_%s_ps %.1f" $corner [worst_slack -min -corner $corner]]
+}
+puts $channel "nets $net_count"
+puts $channel "routed_nets $routed_count"
+puts $channel "wiring_faults [check_wiring]"
+puts $channel "drc_violations $drc_count"
+close $channel
+puts "Layout summary in $::env(REPORTS_DIR)/6_summary.txt"
