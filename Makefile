@@ -62,7 +62,7 @@ SYNTH_F   ?= $(RTL_F)
 SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 PNR_DIR   := $(SYNTH_DIR)/pnr
 
-.PHONY: synth equiv pnr pnr-all pnr-report
+.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report
 
 synth:
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
@@ -70,18 +70,6 @@ synth:
 # Synthesized netlist against its RTL
 equiv: synth
 	$(call EQUIV_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(SYNTH_DIR)/stages,$(SYNTH_DIR)/equiv,$(SYNTH_F))
-
-# Layout of one unit to GDS, then the routed netlist against its RTL
-pnr: synth
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
-	git describe --always --dirty > $(PNR_DIR)/commit.txt
-	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
-	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
-
-# Units laid out one by one, the selector last
-PNR_UNITS ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
-PNR_JOBS  ?= 2
 
 # Sources behind each unit, so that pnr-all redoes only the units whose sources changed
 PNR_COMMON     := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
@@ -99,6 +87,29 @@ PNR_SOURCES_ty_dist   := rtl/dist/*.sv
 PNR_SOURCES_ty_topk   := rtl/topk/*.sv
 PNR_SOURCES_ty_attn   := rtl/attn/*.sv
 PNR_SOURCES_ty_out    := rtl/out/*.sv
+
+# Netlist for layout, synthesized again only when the unit's sources or constraints change
+PNR_SYNTH_SOURCES = $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
+  $(wildcard $(PNR_SOURCES_$(UNIT))) syn/ty_pta.sdc tools/synth.tcl
+
+$(SYNTH_DIR)/$(UNIT).v: $(PNR_SYNTH_SOURCES)
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
+
+# Layout of one unit to GDS, then the routed netlist against its RTL
+pnr: $(SYNTH_DIR)/$(UNIT).v
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	git describe --always --dirty > $(PNR_DIR)/commit.txt
+	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
+	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+
+# Routed netlist against its RTL again, without a new layout
+pnr-equiv:
+	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+
+# Units laid out one by one, the selector last
+PNR_UNITS ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
+PNR_JOBS  ?= 2
 
 # Every unit, PNR_JOBS at a time; a unit's stamp is written only when its layout and proof pass
 pnr-all:
