@@ -32,6 +32,9 @@ ifeq ($(DESIGN_NAME),ty_axi_rd)
   export CORE_UTILIZATION = 30
 endif
 
+# Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
+export HOLD_SLACK_MARGIN = 20
+
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 
