@@ -123,6 +123,7 @@ $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
 	@echo "pnr: $* started, log in $(@D)/pnr.log"
 	$(MAKE) --no-print-directory -j 1 pnr UNIT=$* > $(@D)/pnr.log 2>&1 || \
 	  { echo "pnr: $* failed, see $(@D)/pnr.log"; exit 1; }
+	python3 syn/pnr_report.py $*
 	@touch $@
 
 # Layout figures of the units that have run
