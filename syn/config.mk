@@ -35,8 +35,8 @@ endif
 # Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
 export HOLD_SLACK_MARGIN = 20
 
-# Time the reset from clock tree synthesis on, once placement has buffered it
-export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+# Time the reset, and refer every port to a register's clock, from clock tree synthesis on
+export PRE_CTS_TCL = $(SYN_DIR)/port_timing.tcl
 
 # Report slack by corner, cell counts, routing and the final rule check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
