@@ -121,10 +121,11 @@ $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
 	@rm -f $@
 	@mkdir -p $(@D)
 	@echo "pnr: $* started, log in $(@D)/pnr.log"
+	@date +%s > $@.start
 	$(MAKE) --no-print-directory -j 1 pnr UNIT=$* > $(@D)/pnr.log 2>&1 || \
 	  { echo "pnr: $* failed, see $(@D)/pnr.log"; exit 1; }
 	python3 syn/pnr_report.py $*
-	@touch $@
+	@touch -d @$$(cat $@.start) $@
 
 # Layout figures of the units that have run
 pnr-report:
