@@ -32,6 +32,7 @@ module ty_attn_mac
   localparam int unsigned GROUPS = MAC_LANES / MAX_C;
   localparam int unsigned S4 = MAX_C / 4;
   localparam int unsigned S16 = MAX_C / 16;
+  localparam int unsigned HEAD_W = $clog2(MAX_H);
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -39,11 +40,16 @@ module ty_attn_mac
   logic [GROUPS-1:0][MAX_C-1:0][8:0] op_a;
   logic [GROUPS-1:0][MAX_C-1:0][7:0] op_b;
 
+  // Wrap the head index of padding channels past C, so that no read passes the
+  // last head. Their sums are cleared before the results leave.
   always_comb begin
+    logic [HEAD_W-1:0] head;
+
     for (int g = 0; g < GROUPS; g++) begin
       for (int c = 0; c < MAX_C; c++) begin
+        head = HEAD_W'(c >> i_d_log2);
         if (i_av_valid) begin
-          op_a[g][c] = {1'b0, i_w[g/2][c>>i_d_log2][8*(g%2)+:8]};
+          op_a[g][c] = {1'b0, i_w[g/2][head][8*(g%2)+:8]};
           op_b[g][c] = i_v[g/2][c];
         end else begin
           op_a[g][c] = {i_q[c][7], i_q[c]};
