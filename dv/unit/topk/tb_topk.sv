@@ -105,6 +105,16 @@ module tb_topk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Stop a run that has already failed, so that a broken selector cannot flood the log
+  localparam int ERROR_LIMIT = 200;
+
+  always @(posedge clk) begin
+    if (errors > ERROR_LIMIT) begin
+      $error("tb_topk: FAILED, stopped after %0d errors", errors);
+      $finish;
+    end
+  end
+
   // Compare one selector result with the model
   function automatic int check_sel(input expect_t exp_r, input sel_t got, input int k);
     int mismatches;
