@@ -1,4 +1,4 @@
-# Tychy-PTA
+# Tychy-PTA 1.0
 
 Tychy-PTA is a k-nearest-neighbor point-transformer attention engine for
 automotive lidar, written in SystemVerilog. A build job hashes a frame's
@@ -33,20 +33,24 @@ ASAP7 at 384 MHz with one clock.
   slot map and coordinate blocks.
 - Attention job: 27-neighbor expansion with the 256-candidate cap, a
   128-page KV cache with 16 outstanding fills, 16 distance lanes, a bitonic
-  top-k selector for k of 8, 16 or 32, attention over up to 64 channels in
-  1 to 8 heads, an optional relative-position bias and radius mask, and BF16
-  records in query order.
+  top-k selector for k of 8, 16 or 32 that merges one block a cycle,
+  attention over up to 64 channels in 1 to 8 heads, an optional
+  relative-position bias and radius mask, and BF16 records in query order.
 - Builds without the bias (BIAS_EN = 0), the radius mask (RADIUS_EN = 0) or
   both lint and pass their tests.
+- Reset is synchronous and active low, and what a reset leaves in memory is
+  specified and tested under traffic. The datapath registers hold their
+  value while no operation issues.
 
 ## Documents
 
 | Document | Contents |
 |---|---|
-| doc/interface.rst | Ports, registers, descriptors, memory layouts, numerics |
+| doc/interface.rst | Ports, registers, descriptors, memory layouts, numerics, reset |
+| doc/design.rst | Units, pipelines, memories and the changes from the reviewed plan |
 | doc/design_review.rst | Failing cases found in review, their fixes and the tests that cover them |
-| doc/verification.rst | Testbench, checks and test plan |
-| syn/README.rst | Synthesis and layout runs |
+| doc/verification.rst | Testbench, checks, test plan, cover points and formal proofs |
+| syn/README.rst | Synthesis, layout, area and the layout figures of every unit |
 | sw/ty_pta_regs.h | Register header for software |
 | tools/README.rst | The tools behind each make target and their versions |
 
@@ -57,53 +61,107 @@ make lint test elab formal mutants coverage
 ```
 
 `make lint` runs Verilator and slang on all four builds (BIAS_EN and
-RADIUS_EN each 0 or 1). `make test` runs the unit testbenches and the
-top-level tests. `make elab` reads the whole design through synthesis and
-refuses latches, combinational loops, and undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs each row of the
-mutant table against its test, and `make coverage` reruns the tests under
-Verilator for line, branch and cover-point coverage. The Python packages the
-tests import are listed in dv/requirements.txt.
-`make synth` synthesizes the whole design (or one unit with UNIT=ty_hash) at
-the slow corner. `make gate-test` then runs one top-level test on the
-synthesized netlist, and `make gate-reset` checks that the netlist leaves
-reset from unknown values with every control output known. Neither is part of
-CI. The tools behind each step are listed in tools/README.rst.
+RADIUS_EN each 0 or 1). `make test` runs the model's self-tests, the unit
+testbenches and the top-level tests, every one from a random start state of
+the design's flops and memories drawn from the test's seed. `make elab` reads
+the whole design through synthesis and refuses latches, combinational loops,
+and undriven or multiply driven nets. `make formal` runs the SymbiYosys
+proofs and the simulations of their harnesses, `make mutants` runs each row
+of the mutant table against its test, and `make coverage` reruns the tests
+under Verilator for line, branch and cover-point coverage. The Python
+packages the tests import are listed in dv/requirements.txt. CI runs these
+six targets.
+
+These targets run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make synth` | Synthesizes the whole design (or one unit with UNIT=ty_hash) at the slow corner |
+| `make pnr UNIT=ty_out` | Lays out one unit and proves its routed netlist equal to its RTL |
+| `make pnr-all`, `make pnr-report` | Lays out every unit in turn and prints the layout figures |
+| `make gate-test` | Runs attn_k8_single_page on the synthesized netlist, from unknown values |
+| `make gate-reset` | Checks that the netlist leaves reset from unknown values with every control output known |
+
+The whole design is about 1.6 million cells, far past what one layout run
+takes, so it is laid out unit by unit from one configuration and one set of
+constraints. The tools behind each step are listed in tools/README.rst.
 
 ## Measured results
 
+The performance targets are measured at the top level from the performance
+counters on four scenes, each thinned to at most 8 points a voxel, with every
+point a query in Morton order. The cluster scene is two solid cubes of
+8 x 8 x 8 voxels of 8 points, where 96 % of queries see 216 candidates.
+
+| Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
+|---|---|---|---|---|
+| Lidar sweep | 11.71 | 1.12 | 77.7 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.42 | 1.14 | 96.7 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.37 | 1.03 | 96.4 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters | 23.44 (missed) | 1.96 (missed) | 85.4 % | target_rate_cluster, target_mac_cluster |
+| Sweep (rate) and ground (MAC), the first target tests | 14.71 | 1.07 | 81.2 % | target_rate, target_mac |
+| Ground, one query for four points | 22.64 (missed) | 1.14 | | target_rate_sparse |
+
+| Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
+|---|---|---|---|
+| Boxes, 300 queries | 99.60 % / 99.58 % | 43.5 / 40.2 ulp | accuracy |
+| Lidar sweep | 99.71 % / 99.68 % | 84.9 / 749.7 ulp | accuracy_sweep |
+| Ground plane | 99.68 % / 99.44 % | 105.2 / 89.5 ulp | accuracy_ground |
+| Boxes | 99.66 % / 99.64 % | 410.8 / 12.8 ulp | accuracy_boxes |
+| Dense clusters | 99.56 % / 99.34 % | 79.2 / 138.0 ulp | accuracy_cluster |
+
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Query rate at k = 16, C = 64 | 16 cycles a query | 14.93 | make test (target_rate) |
-| Page fetches over distinct pages | at most 1.5 | 1.07 | make test (target_rate) |
-| MAC lanes busy at k = 32, C = 64 | at least 75 % | 82.2 % | make test (target_mac) |
-| Outputs within 1 BF16 ulp | at least 99.5 % | 99.60 % (k = 16), 99.58 % (k = 32) | make test (accuracy) |
-| Largest output error | 2 ulp | 43.5 ulp | make test (accuracy) |
+| Selector, back-to-back 14-block queries | 16 cycles | 14.00 | make test (unit topk) |
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
-| Selector, 14 blocks a query | 16 cycles | 14.00 | make test (unit topk) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL | 90 % | 99.5 % and 99.3 % | make coverage |
+| Line and branch coverage of the RTL | 90 % | 99.8 % and 99.6 %, 23 of 23 cover points | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more | +9.2 ps | make synth |
-| Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page) | make gate-test |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more | +0.1 ps (layout estimate -10.5 ps) | make synth |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12, ty_attn and 9 others at earlier commits | make pnr-all |
+| Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page, 2.4 minutes) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known | make gate-reset |
+| CI run (`.ci/run`, 8 cores) | about 30 minutes | 19.6 minutes | |
 
 ## Known issues
 
-- Near-zero outputs reach 43.5 BF16 ulp from the float64 reference. The
-  spec-exact weight model shows the same error, because UQ0.16 weights carry
-  a rounding error that float64 does not. The accuracy test stays in the
-  suite as a known failure.
-- The whole design meets 384 MHz before layout with only 9.2 ps to spare,
-  and it has not been laid out. Layout ran on ty_qry and its stream reader
-  only.
+- The dense-cluster scene misses the query rate (23.44 cycles a query) and
+  the page-fetch ratio (1.96). Morton order comes back to a voxel's page
+  after the 128-page cache has turned over, and the refetches keep the read
+  port busy. A least-recently-used model outside the design gives the same
+  fetch count, and even the best possible replacement order gives 1.27, which
+  would still need about 17 read beats a query on this scene. The test
+  target_rate_cluster is a listed known failure.
+- With one query for every four points (target_rate_sparse), the pages alone
+  need 19.78 read beats a query when each is fetched once, so one 256-bit
+  read port cannot carry 16 cycles a query. The test is a listed known
+  failure.
+- Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
+  749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
+  and 99.34 % of outputs within 1 ulp. The spec-exact weight model shows the
+  same misses, because UQ0.16 weights carry a rounding error that float64
+  does not. The accuracy tests are listed known failures. The target tests
+  print the same measure and reach up to 33,390 ulp on a near-zero output
+  (target_mac_cluster).
 - With random keys the model places about 11,450 voxels (70 % of the
   entries) before a build ends with TABLE_FULL.
 - The write master's ordering and W-channel proofs are bounded (depth 11
-  and 12), and the cache ownership and release-list proofs are unbounded only
-  at 4 slots (bounded at depth 10 with 8 slots).
-- The hash table's 208 small macros have not been through layout.
-- A capped and an uncapped query that share a partly used page (DR-05) have
-  no directed test of their own.
+  and 12), the cache ownership and release-list proofs are unbounded only at
+  4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
+  harness.
+- The units are laid out alone, so a path between two units is timed only
+  against the port budgets. Every unit is routed with no DRC
+  violation and positive setup and hold slack at WC and BC, but only ty_dist
+  and ty_out were laid out from the release RTL. ty_attn was laid out before
+  its datapath registers gained their idle enables, and its rerun was stopped
+  by the machine running out of memory. The other units were laid out before
+  the FIFO RAM wrappers held their reads off in reset, and ty_kvc before its
+  deeper selection store. syn/README.rst gives each unit's commit.
+- The routed ty_attn netlist has no equivalence proof (no answer within
+  1,800 s). Every other routed unit is proved equal to its RTL.
+- The whole design meets 384 MHz before layout by only 0.1 ps, and the
+  layout estimate misses by 10.5 ps on a path inside the softmax weight
+  multiply. The figure moves by tens of ps between runs of nearly the same
+  RTL, and ty_attn's own layout meets with +433.6 ps.
