@@ -120,7 +120,7 @@ point a query in Morton order. The cluster scene is two solid cubes of
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more | +0.1 ps (layout estimate -10.5 ps) | make synth |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12, ty_attn and 9 others at earlier commits | make pnr-all |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12, ty_attn and 8 others at earlier commits | make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page, 2.4 minutes) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known | make gate-reset |
 | CI run (`.ci/run`, 8 cores) | about 30 minutes | 19.6 minutes | |
@@ -153,14 +153,16 @@ point a query in Morton order. The cluster scene is two solid cubes of
   harness.
 - The units are laid out alone, so a path between two units is timed only
   against the port budgets. Every unit is routed with no DRC
-  violation and positive setup and hold slack at WC and BC, but only ty_dist
-  and ty_out were laid out from the release RTL. ty_attn was laid out before
-  its datapath registers gained their idle enables, and its rerun was stopped
-  by the machine running out of memory. The other units were laid out before
-  the FIFO RAM wrappers held their reads off in reset, and ty_kvc before its
-  deeper selection store. syn/README.rst gives each unit's commit.
-- The routed ty_attn netlist has no equivalence proof (no answer within
-  1,800 s). Every other routed unit is proved equal to its RTL.
+  violation and positive setup and hold slack at WC and BC, but only ty_dist,
+  ty_out and ty_kvc were laid out from the release RTL. ty_attn was laid out
+  before its datapath registers gained their idle enables, and its rerun was
+  stopped by the machine running out of memory. The other units were laid
+  out before the FIFO RAM wrappers held their reads off in reset.
+  syn/README.rst gives each unit's commit.
+- The routed netlists of ty_attn (at its earlier commit) and of ty_kvc (at
+  the release RTL) have no equivalence proof, because the check gave no
+  answer within its budget of 1,800 s and 2,400 s. Every other routed unit
+  is proved equal to its RTL.
 - The whole design meets 384 MHz before layout by only 0.1 ps, and the
   layout estimate misses by 10.5 ps on a path inside the softmax weight
   multiply. The figure moves by tens of ps between runs of nearly the same
