@@ -1,0 +1,1 @@
+# Tychy-LHR verification
