@@ -1,9 +1,10 @@
-# Tychy-PTA build and test entry points
+# Tychy-PTA and Tychy-LHR build and test entry points
 
 include tools/tools.mk
 include tools/synth.mk
 
 RTL_F     := rtl/ty_pta.f
+LHR_F     := rtl/ty_lhr.f
 BUILD     := build
 VARIANTS  := 1_1 1_0 0_1 0_0
 bias_of    = $(word 1,$(subst _, ,$(1)))
@@ -11,11 +12,18 @@ radius_of  = $(word 2,$(subst _, ,$(1)))
 JOBS      ?= $(shell nproc)
 
 .PHONY: all lint test elab test-model test-unit test-top formal mutants coverage clean
+.PHONY: lint-pta lint-lhr test-pta test-lhr elab-pta elab-lhr
+.PHONY: test-lhr-model test-lhr-unit test-lhr-top
 
 all: lint test elab
 
+# Lint, test and elaborate both blocks
+lint: lint-pta lint-lhr
+test: test-pta test-lhr
+elab: elab-pta elab-lhr
+
 # Lint every shipped build: BIAS_EN and RADIUS_EN in all four combinations
-lint: $(addprefix lint-,$(VARIANTS))
+lint-pta: $(addprefix lint-,$(VARIANTS))
 
 lint-%:
 	@echo "lint BIAS_EN=$(call bias_of,$*) RADIUS_EN=$(call radius_of,$*)"
@@ -25,7 +33,7 @@ lint-%:
 	  -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*)
 
 # Model self-tests, unit and top-level tests
-test: test-model test-unit test-top
+test-pta: test-model test-unit test-top
 
 test-model:
 	python3 -m unittest dv.model.test_model dv.model.test_reset
@@ -37,11 +45,41 @@ test-top:
 	python3 dv/run_tests.py -j $(JOBS)
 
 # Whole design read by synthesis: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(VARIANTS))
+elab-pta: $(addprefix elab-,$(VARIANTS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*) -f $(RTL_F)
+
+# Tychy-LHR: one build, its model's self-tests and the runners of its unit testbenches
+LHR_MODEL_TESTS  := dv.lhr.model.test_lhr_model
+LHR_UNIT_RUNNERS := dv/lhr/unit/hist/run_hist.py dv/lhr/unit/peak/run_peak.py dv/lhr/unit/wr/run_wr.py
+
+lint-lhr:
+	@echo "lint ty_lhr_top"
+	$(VERILATOR) --lint-only -Wall rtl/lint/lhr.vlt -f $(LHR_F) --top-module ty_lhr_top
+	$(SLANG) -q -f $(LHR_F) --top ty_lhr_top
+
+# Model self-tests, unit testbenches and top-level tests
+test-lhr: test-lhr-model test-lhr-unit test-lhr-top
+
+test-lhr-model:
+	@test -n "$(LHR_MODEL_TESTS)" || { echo "test-lhr-model: no model tests listed"; exit 1; }
+	python3 -m unittest $(LHR_MODEL_TESTS)
+
+test-lhr-unit:
+	@test -n "$(LHR_UNIT_RUNNERS)" || { echo "test-lhr-unit: no unit runners listed"; exit 1; }
+	@status=0; for runner in $(LHR_UNIT_RUNNERS); do \
+	  echo "unit: $$runner"; python3 $$runner || status=1; \
+	done; exit $$status
+
+test-lhr-top:
+	python3 dv/lhr/run_tests.py -j $(JOBS)
+
+elab-lhr: ELAB_TOP := ty_lhr_top
+elab-lhr:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) $(ELAB_MACRO_ARGS) -f $(LHR_F)
 
 # Formal proofs and the simulation of their harnesses
 formal:
@@ -59,16 +97,19 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner
+# Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner.
+# Units of Tychy-LHR (UNIT=ty_lhr_top) take its file list and constraints.
 UNIT      ?= ty_pta_top
-SYNTH_F   ?= $(RTL_F)
+lhr_unit   = $(filter ty_lhr_%,$(UNIT))
+SYNTH_F   ?= $(if $(lhr_unit),$(LHR_F),$(RTL_F))
+SYNTH_SDC ?= $(if $(lhr_unit),syn/ty_lhr.sdc,syn/ty_pta.sdc)
 SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 PNR_DIR   := $(SYNTH_DIR)/pnr
 
 .PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report
 
 synth:
-	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
 
 # Synthesized netlist against its RTL
 equiv: synth
