@@ -1,0 +1,869 @@
+// Tychy-LHR host and ring reader
+
+// verilator coverage_off
+module tb_lhr_host #(
+  parameter int unsigned ADDR_W = 12,
+  parameter int unsigned DATA_W = 32,
+  parameter int unsigned EVT_DATA_W = 68
+) (
+  input  logic                  i_clk,
+  output logic                  o_rst_n,
+
+  output logic                  o_awvalid,
+  input  logic                  i_awready,
+  output logic [ADDR_W-1:0]     o_awaddr,
+  output logic [2:0]            o_awprot,
+  output logic                  o_wvalid,
+  input  logic                  i_wready,
+  output logic [DATA_W-1:0]     o_wdata,
+  output logic [DATA_W/8-1:0]   o_wstrb,
+  input  logic                  i_bvalid,
+  output logic                  o_bready,
+  input  logic [1:0]            i_bresp,
+  output logic                  o_arvalid,
+  input  logic                  i_arready,
+  output logic [ADDR_W-1:0]     o_araddr,
+  output logic [2:0]            o_arprot,
+  input  logic                  i_rvalid,
+  output logic                  o_rready,
+  input  logic [DATA_W-1:0]     i_rdata,
+  input  logic [1:0]            i_rresp,
+
+  input  logic                  i_irq,
+
+  // Beat placed on the event port in a chosen cycle of a register access
+  output logic                  o_sync_valid,
+  output logic [1:0]            o_sync_kind,
+  output logic [EVT_DATA_W-1:0] o_sync_data
+);
+
+  import tb_lhr_pkg::*;
+
+  localparam int unsigned RESPONSE_TIMEOUT = 2000;
+  localparam int unsigned MAX_GAP = 3;
+  localparam logic [ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [ADDR_W-1:0] REG_ERR_INDEX = 12'h014;
+  localparam logic [ADDR_W-1:0] REG_RING_WR = 12'h05C;
+  localparam logic [ADDR_W-1:0] REG_RING_RD = 12'h060;
+  localparam logic [ADDR_W-1:0] REG_COUNTERS = 12'h080;
+  localparam int unsigned COUNTERS = 9;
+  localparam logic [1:0] OKAY = 2'b00;
+
+  typedef enum int {
+    SYNC_NONE = 0,
+    SYNC_WRITE_TAKEN = 1,
+    SYNC_BVALID = 2,
+    SYNC_READ_TAKEN = 3,
+    SYNC_NOW = 4
+  } sync_e;
+
+  string           counter_names[COUNTERS] = '{"EVT_TAKEN", "EVT_GATED", "EVT_LOST", "SHOTS",
+                                               "COLUMNS", "DROPPED", "POINTS", "SAT_CHANNELS",
+                                               "RING_WAIT"};
+  string           script[$];
+  int              script_line[$];
+  longint unsigned rng;
+  longint unsigned max_cycles = 64'd3_000_000;
+  bit              just_reset;
+  int unsigned     reset_count;
+  bit              bus_busy;
+  bit              fixed_timing;
+
+  // Ring reader
+  bit              reader_on;
+  bit              reader_paused;
+  int unsigned     reader_gap = 16;
+  int unsigned     reader_batch = 1 << 30;
+  longint unsigned reader_next;
+  longint unsigned ring_rd;
+  longint unsigned ring_wr_seen;
+  longint unsigned records_read;
+
+  // Access state that the sync beat looks at, all updated at the clock edge
+  sync_e           sync_mode;
+  logic [1:0]      sync_kind;
+  logic [EVT_DATA_W-1:0] sync_data;
+  bit              wr_active;
+  bit              aw_done_q;
+  bit              w_done_q;
+  bit              b_seen_q;
+  bit              rd_active;
+  bit              ar_done_q;
+
+  initial begin
+    rng = rng_init(1);
+    o_rst_n = 1'b0;
+    o_awvalid = 1'b0;
+    o_awaddr = '0;
+    o_awprot = '0;
+    o_wvalid = 1'b0;
+    o_wdata = '0;
+    o_wstrb = '0;
+    o_bready = 1'b0;
+    o_arvalid = 1'b0;
+    o_araddr = '0;
+    o_arprot = '0;
+    o_rready = 1'b0;
+    sync_mode = SYNC_NONE;
+    sync_kind = '0;
+    sync_data = '0;
+    wr_active = 1'b0;
+    aw_done_q = 1'b0;
+    w_done_q = 1'b0;
+    b_seen_q = 1'b0;
+    rd_active = 1'b0;
+    ar_done_q = 1'b0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+  end
+
+  // Sync beat
+  always_comb begin
+    o_sync_valid = 1'b0;
+    case (sync_mode)
+      SYNC_WRITE_TAKEN:
+        o_sync_valid = wr_active && (aw_done_q || (o_awvalid && i_awready))
+                       && (w_done_q || (o_wvalid && i_wready)) && !(aw_done_q && w_done_q);
+      SYNC_BVALID:
+        o_sync_valid = wr_active && aw_done_q && w_done_q && i_bvalid && !b_seen_q;
+      SYNC_READ_TAKEN:
+        o_sync_valid = rd_active && o_arvalid && i_arready && !ar_done_q;
+      SYNC_NOW:
+        o_sync_valid = 1'b1;
+      default: o_sync_valid = 1'b0;
+    endcase
+    o_sync_kind = sync_kind;
+    o_sync_data = sync_data;
+  end
+
+  always @(posedge i_clk) begin
+    if (o_sync_valid) begin
+      event_line($sformatf("sync %0d %0d %0d %0d", run_index, sync_mode, sync_kind, cycle));
+      sync_mode <= SYNC_NONE;
+    end
+  end
+
+  function automatic longint unsigned num(string text);
+    longint unsigned value;
+    void'(parse_num(text, value));
+    return value;
+  endfunction
+
+  // Words each command takes, and which of them are not numbers
+  function automatic string check_line(string words[$]);
+    int args;
+    int first_text;
+    int last_text;
+    first_text = 0;
+    last_text = -1;
+    case (words[0])
+      "write":            args = 3;
+      "write_strb":       args = 4;
+      "read":             args = 4;
+      "read_log":         begin args = 2; first_text = 1; last_text = 1; end
+      "write_read":       args = 4;
+      "poll":             args = 4;
+      "wait":             args = 1;
+      "wait_columns":     args = 2;
+      "reset":            args = 1;
+      "reset_mid_burst":  args = 2;
+      "run_begin":        args = 3;
+      "sensor":           args = 1;
+      "sensor_wait":      args = 1;
+      "reader_start":     args = 2;
+      "reader_pause":     args = 0;
+      "reader_resume":    args = 0;
+      "drain":            args = 1;
+      "sync":             begin args = 3; first_text = 1; last_text = 1; end
+      "mem_error":        begin args = 4; first_text = 1; last_text = 1; end
+      "mem_hold":         args = 1;
+      "mem_set":          begin args = 2; first_text = 1; last_text = 1; end
+      "wait_outstanding": args = 2;
+      "wait_error":       args = 1;
+      "check_error":      args = 1;
+      "counters":         begin args = 1; first_text = 1; last_text = 1; end
+      "irq":              args = 1;
+      "race_clear":       args = 1;
+      "race_read":        begin args = 3; first_text = 3; last_text = 3; end
+      "end":              args = 0;
+      default: return $sformatf("unknown command '%s'", words[0]);
+    endcase
+    if (words.size() != args + 1) return $sformatf("'%s' takes %0d arguments", words[0], args);
+    for (int i = 1; i <= args; i++) begin
+      longint unsigned value;
+      if (i >= first_text && i <= last_text) continue;
+      if (words[0] == "sync" && i == 3) begin
+        logic [79:0] data;
+        if (!parse_hex(words[i], data)) return $sformatf("bad beat data '%s'", words[i]);
+        continue;
+      end
+      if (!parse_num(words[i], value)) return $sformatf("bad number '%s'", words[i]);
+    end
+    if (words[0] == "reset" && num(words[1]) < 2) return "reset needs at least two cycles";
+    return "";
+  endfunction
+
+  function automatic void load_script(string path);
+    int fd;
+    string line;
+    string words[$];
+    string problem;
+    int line_no;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read host script %s", path));
+      return;
+    end
+    line_no = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_no++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      problem = check_line(words);
+      if (problem != "") begin
+        $fclose(fd);
+        fail($sformatf("%s line %0d: %s", path, line_no, problem));
+        return;
+      end
+      script.push_back(line);
+      script_line.push_back(line_no);
+    end
+    $fclose(fd);
+    log_line($sformatf("HOST script %s, %0d commands", path, script.size()));
+  endfunction
+
+  function automatic string resp_name(logic [1:0] resp);
+    case (resp)
+      2'b00: return "OKAY";
+      2'b01: return "EXOKAY";
+      2'b10: return "SLVERR";
+      default: return "DECERR";
+    endcase
+  endfunction
+
+  // Register port, shared by the script and the reader
+  task automatic bus_take();
+    while (bus_busy) @(posedge i_clk);
+    bus_busy = 1'b1;
+  endtask
+
+  task automatic bus_give(int unsigned generation);
+    if (generation == reset_count) bus_busy = 1'b0;
+  endtask
+
+  // One register write; AW and W go together or either one first. The write
+  // must be taken in the first cycle after reset when it is presented there.
+  task automatic lite_write(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
+                            logic [DATA_W/8-1:0] strb, output logic [1:0] resp,
+                            output longint unsigned hs_cycle, output longint unsigned b_cycle,
+                            output bit aborted);
+    int unsigned generation;
+    int unsigned aw_delay;
+    int unsigned w_delay;
+    int unsigned b_delay;
+    int unsigned k;
+    bit first;
+    bit aw_done;
+    bit w_done;
+    generation = reset_count;
+    first = just_reset;
+    just_reset = 1'b0;
+    aw_delay = 0;
+    w_delay = 0;
+    if (!first && !fixed_timing) begin
+      case (rand_range(rng, 0, 2))
+        0: begin
+          aw_delay = rand_range(rng, 0, MAX_GAP);
+          w_delay = aw_delay;
+        end
+        1: begin
+          aw_delay = rand_range(rng, 0, MAX_GAP);
+          w_delay = aw_delay + rand_range(rng, 1, MAX_GAP);
+        end
+        default: begin
+          w_delay = rand_range(rng, 0, MAX_GAP);
+          aw_delay = w_delay + rand_range(rng, 1, MAX_GAP);
+        end
+      endcase
+    end
+    b_delay = rand_range(rng, 0, 2);
+    aborted = 1'b0;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    hs_cycle = 0;
+    b_cycle = 0;
+    resp = OKAY;
+    k = 0;
+    wr_active <= 1'b1;
+    aw_done_q <= 1'b0;
+    w_done_q <= 1'b0;
+    b_seen_q <= 1'b0;
+    o_awaddr <= addr;
+    o_awprot <= 3'(rand_range(rng, 0, 7));
+    o_wdata <= data;
+    o_wstrb <= strb;
+    o_awvalid <= aw_delay == 0;
+    o_wvalid <= w_delay == 0;
+    o_bready <= 1'b0;
+    forever begin
+      @(posedge i_clk);
+      if (generation != reset_count) begin
+        aborted = 1'b1;
+        break;
+      end
+      if (o_awvalid && i_awready) aw_done = 1'b1;
+      if (o_wvalid && i_wready) w_done = 1'b1;
+      if (first && k == 0 && !(aw_done && w_done)) begin
+        fail($sformatf("register port: write of %03h not taken in the first cycle after reset",
+                       addr));
+      end
+      if (i_bvalid && b_cycle == 0) begin
+        if (hs_cycle == 0) fail($sformatf("register port: bvalid before write %03h was taken",
+                                          addr));
+        b_cycle = cycle;
+        if (b_cycle != hs_cycle + 1) begin
+          fail($sformatf("register port: bvalid of write %03h rose %0d cycles after it was taken",
+                         addr, b_cycle - hs_cycle));
+        end
+      end
+      if (aw_done && w_done && hs_cycle == 0) begin
+        hs_cycle = cycle;
+        if (addr == REG_RING_RD && strb == '1) unread_lo = ring_rd;
+      end
+      if (o_bready && i_bvalid) begin
+        resp = i_bresp;
+        break;
+      end
+      k++;
+      if (k > RESPONSE_TIMEOUT) begin
+        fail($sformatf("register port: write of %03h not answered in %0d cycles", addr,
+                       RESPONSE_TIMEOUT));
+        aborted = 1'b1;
+        break;
+      end
+      o_awvalid <= !aw_done && k >= aw_delay;
+      o_wvalid <= !w_done && k >= w_delay;
+      o_bready <= aw_done && w_done && k >= b_delay;
+      aw_done_q <= aw_done;
+      w_done_q <= w_done;
+      b_seen_q <= b_cycle != 0;
+    end
+    o_awvalid <= 1'b0;
+    o_wvalid <= 1'b0;
+    o_bready <= 1'b0;
+    wr_active <= 1'b0;
+  endtask
+
+  task automatic lite_read(logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
+                           output logic [1:0] resp, output longint unsigned ar_cycle,
+                           output bit aborted);
+    int unsigned generation;
+    int unsigned ar_delay;
+    int unsigned r_delay;
+    int unsigned k;
+    bit first;
+    bit ar_done;
+    generation = reset_count;
+    first = just_reset;
+    just_reset = 1'b0;
+    ar_delay = first || fixed_timing ? 0 : rand_range(rng, 0, MAX_GAP);
+    r_delay = rand_range(rng, 0, 2);
+    aborted = 1'b0;
+    ar_done = 1'b0;
+    ar_cycle = 0;
+    data = '0;
+    resp = OKAY;
+    k = 0;
+    rd_active <= 1'b1;
+    ar_done_q <= 1'b0;
+    o_araddr <= addr;
+    o_arprot <= 3'(rand_range(rng, 0, 7));
+    o_arvalid <= ar_delay == 0;
+    o_rready <= 1'b0;
+    forever begin
+      @(posedge i_clk);
+      if (generation != reset_count) begin
+        aborted = 1'b1;
+        break;
+      end
+      if (i_rvalid && !ar_done) fail($sformatf("register port: rvalid before read %03h was taken",
+                                               addr));
+      if (o_arvalid && i_arready) begin
+        ar_done = 1'b1;
+        ar_cycle = cycle;
+      end
+      if (first && k == 0 && !ar_done) begin
+        fail($sformatf("register port: read of %03h not taken in the first cycle after reset",
+                       addr));
+      end
+      if (o_rready && i_rvalid) begin
+        data = i_rdata;
+        resp = i_rresp;
+        break;
+      end
+      k++;
+      if (k > RESPONSE_TIMEOUT) begin
+        fail($sformatf("register port: read of %03h not answered in %0d cycles", addr,
+                       RESPONSE_TIMEOUT));
+        aborted = 1'b1;
+        break;
+      end
+      o_arvalid <= !ar_done && k >= ar_delay;
+      o_rready <= ar_done && k >= r_delay;
+      ar_done_q <= ar_done;
+    end
+    o_arvalid <= 1'b0;
+    o_rready <= 1'b0;
+    rd_active <= 1'b0;
+  endtask
+
+  // Accesses that hold the port for their whole transaction
+  task automatic reg_write(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
+                           logic [DATA_W/8-1:0] strb, output logic [1:0] resp,
+                           output bit aborted);
+    int unsigned generation;
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    bus_take();
+    generation = reset_count;
+    lite_write(addr, data, strb, resp, hs_cycle, b_cycle, aborted);
+    bus_give(generation);
+    if (!aborted && regs_fd != 0) begin
+      $fdisplay(regs_fd, "W %0d %03h %08h %01h %0d %0d %0d", run_index, addr, data, strb, resp,
+                hs_cycle, b_cycle);
+    end
+  endtask
+
+  task automatic reg_read(logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
+                          output logic [1:0] resp, output longint unsigned ar_cycle,
+                          output bit aborted);
+    int unsigned generation;
+    bus_take();
+    generation = reset_count;
+    lite_read(addr, data, resp, ar_cycle, aborted);
+    bus_give(generation);
+  endtask
+
+  // Ring reader: collect published records from the memory image, then give them back
+  task automatic reader_poll(int unsigned batch, output bit progress);
+    logic [DATA_W-1:0] wr;
+    logic [DATA_W-1:0] ignored;
+    logic [1:0] resp;
+    longint unsigned ar_cycle;
+    longint unsigned wr_full;
+    longint unsigned take;
+    bit aborted;
+    int unsigned generation;
+    progress = 1'b0;
+    bus_take();
+    generation = reset_count;
+    lite_read(REG_RING_WR, wr, resp, ar_cycle, aborted);
+    if (aborted) begin
+      bus_give(generation);
+      reader_on = 1'b0;
+      return;
+    end
+    if (resp != OKAY) fail($sformatf("reader: RING_WR answered %s", resp_name(resp)));
+
+    // Extend the 32-bit index; it never moves back and never passes the room
+    wr_full = ring_wr_seen + longint'(32'(wr - 32'(ring_wr_seen)));
+    if (32'(wr - 32'(ring_wr_seen)) > 32'h8000_0000) begin
+      fail($sformatf("reader: RING_WR moved back from %0d to %0d", ring_wr_seen, wr));
+    end
+    if (wr_full - ring_rd > (64'd1 << ring_bits)) begin
+      fail($sformatf("reader: RING_WR %0d is more than the ring ahead of RING_RD %0d", wr_full,
+                     ring_rd));
+    end
+    if (wr_full != ring_wr_seen) progress = 1'b1;
+    ring_wr_seen = wr_full;
+    unread_hi = wr_full;
+
+    // Collect up to a batch of records
+    take = wr_full - ring_rd;
+    if (take > batch) take = batch;
+    for (longint unsigned i = 0; i < take; i++) begin
+      longint unsigned slot;
+      word_t low;
+      word_t high;
+      slot = ring_rd & slot_mask();
+      if (!fresh.exists(slot)) begin
+        fail($sformatf("reader: record %0d (slot %0d) published but not written by an OKAY burst",
+                       ring_rd, slot));
+      end
+      fresh.delete(slot);
+      low = image_read((ring_base >> 3) + 2 * slot);
+      high = image_read((ring_base >> 3) + 2 * slot + 1);
+      if (records_fd != 0) begin
+        $fdisplay(records_fd, "R %0d %0d %0d %016h %016h", run_index, ring_rd, ar_cycle, low,
+                  high);
+      end
+      ring_rd++;
+      records_read++;
+    end
+
+    // Give the slots back
+    if (take != 0) begin
+      longint unsigned hs_cycle;
+      longint unsigned b_cycle;
+      lite_write(REG_RING_RD, DATA_W'(ring_rd), '1, resp, hs_cycle, b_cycle, aborted);
+      if (aborted) begin
+        bus_give(generation);
+        reader_on = 1'b0;
+        return;
+      end
+      if (resp != OKAY) fail($sformatf("reader: RING_RD write answered %s", resp_name(resp)));
+      progress = 1'b1;
+    end
+    bus_give(generation);
+  endtask
+
+  initial begin : reader
+    bit progress;
+    forever begin
+      @(posedge i_clk);
+      if (!reader_on || reader_paused || in_reset || cycle < reader_next) continue;
+      reader_poll(reader_batch, progress);
+      reader_next = cycle + reader_gap;
+    end
+  end
+
+  // Reset for a number of cycles; return in the last one, so that the next
+  // command drives its access in the first cycle after reset
+  task automatic apply_reset(int unsigned cycles);
+    longint unsigned start;
+    o_rst_n <= 1'b0;
+    o_awvalid <= 1'b0;
+    o_wvalid <= 1'b0;
+    o_bready <= 1'b0;
+    o_arvalid <= 1'b0;
+    o_rready <= 1'b0;
+    wr_active <= 1'b0;
+    rd_active <= 1'b0;
+    sync_mode <= SYNC_NONE;
+    start = cycle + 1;
+    in_reset = 1'b1;
+    reset_count++;
+    reader_on = 1'b0;
+    repeat (cycles) @(posedge i_clk);
+    bus_busy = 1'b0;
+    in_reset = 1'b0;
+    o_rst_n <= 1'b1;
+    just_reset = 1'b1;
+    ring_restart();
+    event_line($sformatf("reset %0d %0d %0d", run_index, start, cycle + 1));
+    log_line($sformatf("HOST reset in cycles %0d to %0d", start, cycle));
+  endtask
+
+  // Wait for STATUS.BUSY to fall, then collect every published record
+  task automatic drain(longint unsigned limit);
+    longint unsigned start;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    longint unsigned ar_cycle;
+    bit aborted;
+    bit progress;
+    start = cycle;
+    forever begin
+      reg_read(REG_STATUS, data, resp, ar_cycle, aborted);
+      if (aborted) return;
+      if (!data[0]) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("drain: STATUS.BUSY still set after %0d cycles", limit));
+        return;
+      end
+      repeat (8) @(posedge i_clk);
+    end
+    reader_on = 1'b0;
+    do begin
+      reader_poll(1 << 30, progress);
+    end while (progress);
+    log_line($sformatf("HOST drained at cycle %0d, %0d records read", cycle, records_read));
+  endtask
+
+  // A beat of four events placed on the port in the next cycle, then a
+  // register access presented a given number of cycles after it
+  task automatic race(int unsigned distance, bit is_write, logic [ADDR_W-1:0] addr,
+                      string tag);
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    longint unsigned beat_cycle;
+    bit aborted;
+    bus_take();
+    sync_kind <= 2'd0;
+    sync_data <= {4{17'h1_0000}};
+    sync_mode <= SYNC_NOW;
+    beat_cycle = cycle + 1;
+    repeat (distance) @(posedge i_clk);
+    fixed_timing = 1'b1;
+    if (is_write) begin
+      lite_write(addr, 32'h2, '1, resp, hs_cycle, b_cycle, aborted);
+    end else begin
+      lite_read(addr, data, resp, hs_cycle, aborted);
+    end
+    fixed_timing = 1'b0;
+    bus_give(reset_count);
+    if (!aborted && regs_fd != 0) begin
+      $fdisplay(regs_fd, "X %0d %s %03h %08h %0d %0d %0d", run_index, tag, addr,
+                is_write ? 32'h2 : data, resp, beat_cycle, hs_cycle);
+    end
+  endtask
+
+  // Execute the script
+  task automatic run_script();
+    string words[$];
+    for (int n = 0; n < script.size(); n++) begin
+      logic [DATA_W-1:0] data;
+      logic [1:0] resp;
+      longint unsigned ar_cycle;
+      longint unsigned start;
+      bit aborted;
+      string where;
+      split_words(script[n], words);
+      where = $sformatf("host.txt line %0d (%s)", script_line[n], words[0]);
+      start = cycle;
+      case (words[0])
+        "write": begin
+          reg_write(num(words[1]), num(words[2]), '1, resp, aborted);
+          if (!aborted && resp != num(words[3])) begin
+            fail($sformatf("%s: write %s of %s answered %s, expected %s", where, words[1],
+                           words[2], resp_name(resp), resp_name(num(words[3]))));
+          end
+        end
+        "write_strb": begin
+          reg_write(num(words[1]), num(words[2]), num(words[3]), resp, aborted);
+          if (!aborted && resp != num(words[4])) begin
+            fail($sformatf("%s: write %s answered %s, expected %s", where, words[1],
+                           resp_name(resp), resp_name(num(words[4]))));
+          end
+        end
+        "read": begin
+          reg_read(num(words[1]), data, resp, ar_cycle, aborted);
+          if (!aborted && regs_fd != 0) begin
+            $fdisplay(regs_fd, "R %0d %03h %08h %0d %0d", run_index, num(words[1]), data, resp,
+                      ar_cycle);
+          end
+          if (!aborted && (resp != num(words[4]) || (data & num(words[3])) != num(words[2]))) begin
+            fail($sformatf("%s: read %s gave %08h %s, expected %08h mask %08h %s", where,
+                           words[1], data, resp_name(resp), num(words[2]), num(words[3]),
+                           resp_name(num(words[4]))));
+          end
+        end
+        "read_log": begin
+          reg_read(num(words[2]), data, resp, ar_cycle, aborted);
+          if (!aborted && regs_fd != 0) begin
+            $fdisplay(regs_fd, "L %0d %s %03h %08h %0d %0d", run_index, words[1], num(words[2]),
+                      data, resp, ar_cycle);
+          end
+        end
+        "write_read": begin
+          logic [DATA_W-1:0] read_data;
+          logic [1:0] read_resp;
+          longint unsigned hs_cycle;
+          longint unsigned b_cycle;
+          longint unsigned read_cycle;
+          bit read_aborted;
+          bus_take();
+          fixed_timing = 1'b1;
+          fork
+            lite_write(num(words[1]), num(words[2]), '1, resp, hs_cycle, b_cycle, aborted);
+            lite_read(num(words[3]), read_data, read_resp, read_cycle, read_aborted);
+          join
+          fixed_timing = 1'b0;
+          bus_give(reset_count);
+          if (!aborted && !read_aborted && (read_cycle <= hs_cycle
+                                             || read_data != num(words[4]))) begin
+            fail($sformatf("%s: read of %s taken in cycle %0d, write taken in %0d, read %08h",
+                           where, words[3], read_cycle, hs_cycle, read_data));
+          end
+        end
+        "poll": begin
+          forever begin
+            reg_read(num(words[1]), data, resp, ar_cycle, aborted);
+            if (aborted || (data & num(words[3])) == num(words[2])) break;
+            if (cycle - start > num(words[4])) begin
+              fail($sformatf("%s: %s reads %08h after %0d cycles", where, words[1], data,
+                             cycle - start));
+              break;
+            end
+          end
+        end
+        "wait": repeat (num(words[1])) @(posedge i_clk);
+        "wait_columns": begin
+          while (sensor_columns < num(words[1])) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[2])) begin
+              fail($sformatf("%s: %0d COLUMN beats after %0d cycles", where, sensor_columns,
+                             cycle - start));
+              break;
+            end
+          end
+        end
+        "reset": apply_reset(num(words[1]));
+        "reset_mid_burst": begin
+          while (!w_mid_burst) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[1])) begin
+              fail($sformatf("%s: no burst in flight in %0d cycles", where, num(words[1])));
+              break;
+            end
+          end
+          apply_reset(num(words[2]));
+        end
+        "run_begin": begin
+          run_index = num(words[1]);
+          ring_base = num(words[2]);
+          ring_bits = num(words[3]);
+          ring_rd = 0;
+          ring_wr_seen = 0;
+          ring_restart();
+          event_line($sformatf("run_begin %0d %0d", run_index, cycle));
+        end
+        "sensor": begin
+          sensor_columns = 0;
+          sensor_request = num(words[1]);
+        end
+        "sensor_wait": begin
+          @(posedge i_clk);
+          while (sensor_busy || sensor_request >= 0) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[1])) begin
+              fail($sformatf("%s: sensor still playing after %0d cycles", where, num(words[1])));
+              break;
+            end
+          end
+        end
+        "reader_start": begin
+          reader_gap = num(words[1]);
+          reader_batch = num(words[2]);
+          reader_paused = 1'b0;
+          reader_next = cycle;
+          reader_on = 1'b1;
+        end
+        "reader_pause": reader_paused = 1'b1;
+        "reader_resume": reader_paused = 1'b0;
+        "drain": drain(num(words[1]));
+        "sync": begin
+          logic [79:0] beat;
+          void'(parse_hex(words[3], beat));
+          case (words[1])
+            "write_taken": sync_mode <= SYNC_WRITE_TAKEN;
+            "bvalid":      sync_mode <= SYNC_BVALID;
+            "read_taken":  sync_mode <= SYNC_READ_TAKEN;
+            default: fail($sformatf("%s: unknown sync point '%s'", where, words[1]));
+          endcase
+          sync_kind <= 2'(num(words[2]));
+          sync_data <= beat[EVT_DATA_W-1:0];
+        end
+        "mem_error": begin
+          err_resp = 2'(num(words[3]));
+          err_hold = num(words[4]) != 0;
+          case (words[1])
+            "burst":  err_burst = int'(num(words[2]));
+            "column": err_column = int'(num(words[2]));
+            "next":   err_next = 1'b1;
+            default: fail($sformatf("%s: unknown error selector '%s'", where, words[1]));
+          endcase
+        end
+        "mem_hold": b_hold = num(words[1]) != 0;
+        "mem_set": begin
+          case (words[1])
+            "aw_bp":     aw_bp = num(words[2]);
+            "w_bp":      w_bp = num(words[2]);
+            "b_lat_min": b_lat_min = num(words[2]);
+            "b_lat_max": b_lat_max = num(words[2]);
+            default: fail($sformatf("%s: unknown memory setting '%s'", where, words[1]));
+          endcase
+        end
+        "wait_outstanding": begin
+          while (outstanding < num(words[1])) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[2])) begin
+              fail($sformatf("%s: %0d bursts outstanding after %0d cycles", where, outstanding,
+                             num(words[2])));
+              break;
+            end
+          end
+        end
+        "wait_error": begin
+          while (!error_seen) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[1])) begin
+              fail($sformatf("%s: no error response in %0d cycles", where, num(words[1])));
+              break;
+            end
+          end
+        end
+        "check_error": begin
+          // Halted with the response and the write index of the first error
+          reg_read(REG_STATUS, data, resp, ar_cycle, aborted);
+          if (!aborted && (data[2] != 1'b1 || data[5:4] != 2'(num(words[1])))) begin
+            fail($sformatf("%s: STATUS %08h, expected HALTED and ERR_RESP %0d", where, data,
+                           num(words[1])));
+          end
+          reg_read(REG_ERR_INDEX, data, resp, ar_cycle, aborted);
+          if (!aborted && longint'(data) != records_before_error) begin
+            fail($sformatf("%s: ERR_INDEX %0d, but %0d records had an OKAY response first",
+                           where, data, records_before_error));
+          end
+          if (!aborted && regs_fd != 0) begin
+            $fdisplay(regs_fd, "L %0d ERR_INDEX %03h %08h %0d %0d", run_index, REG_ERR_INDEX,
+                      data, resp, ar_cycle);
+          end
+          reg_read(REG_RING_WR, data, resp, ar_cycle, aborted);
+          if (!aborted && longint'(data) != records_before_error) begin
+            fail($sformatf("%s: RING_WR %0d after the error, expected %0d", where, data,
+                           records_before_error));
+          end
+        end
+        "counters": begin
+          for (int c = 0; c < COUNTERS; c++) begin
+            reg_read(REG_COUNTERS + ADDR_W'(4 * c), data, resp, ar_cycle, aborted);
+            if (aborted) break;
+            if (resp != OKAY) fail($sformatf("%s: %s answered %s", where, counter_names[c],
+                                             resp_name(resp)));
+            if (regs_fd != 0) begin
+              $fdisplay(regs_fd, "C %0d %s %s %0d %0d", run_index, words[1], counter_names[c],
+                        data, ar_cycle);
+            end
+          end
+        end
+        "irq": begin
+          if (i_irq !== num(words[1])) begin
+            fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
+          end
+        end
+        "race_clear": race(num(words[1]), 1'b1, REG_CTRL, "clear");
+        "race_read": race(num(words[1]), 1'b0, num(words[2]), words[3]);
+        "end": begin
+          log_line($sformatf("HOST script done at cycle %0d", cycle));
+          pass();
+        end
+        default: fail($sformatf("%s: unknown command", where));
+      endcase
+    end
+    fail("host script ended without 'end'");
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    open_files(dir);
+    in_reset = 1'b1;
+    reset_count++;
+    load_script({dir, "/host.txt"});
+    repeat (10) @(posedge i_clk);
+    in_reset = 1'b0;
+    o_rst_n <= 1'b1;
+    just_reset = 1'b1;
+    event_line($sformatf("reset 0 0 %0d", cycle + 1));
+    run_script();
+  end
+
+  // Watchdog
+  always @(posedge i_clk) begin
+    if (cycle >= max_cycles) fail($sformatf("watchdog: %0d cycles", max_cycles));
+  end
+
+endmodule
