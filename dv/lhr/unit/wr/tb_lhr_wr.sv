@@ -233,6 +233,35 @@ module tb_lhr_wr;
     m_wready  <= ($urandom_range(0, 99) >= stall_percent);
   end
 
+  // Burst size: short only for a column record, the room or a 4 KiB boundary
+  logic                           awvalid_prev = 1'b0;
+  logic        [RING_INDEX_W-1:0] rd_prev = '0;
+  int unsigned                    short_bursts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_awvalid && !awvalid_prev) begin
+      int unsigned records;
+      int unsigned room;
+      bit          column;
+      records = (int'(m_awlen) + 1) / 2;
+      room    = RING_SLOTS - int'(slot_issued - rd_prev);
+      column  = 1'b0;
+      for (int k = 0; k < records; k++) begin
+        if (slot_issued + k < expected.size()) column |= expected[slot_issued+k].column;
+      end
+      if (records > room) fail($sformatf("burst of %0d with room %0d", records, room));
+      if (records < BURST_RECORDS) begin
+        short_bursts++;
+        if (!column && records != room && ((m_awaddr[11:0] + 16 * records) % 4096 != 0)) begin
+          fail($sformatf(
+               "short burst of %0d records with room %0d and no column record", records, room));
+        end
+      end
+    end
+    awvalid_prev <= rst_n && m_awvalid;
+    rd_prev      <= rd_index;
+  end
+
   int unsigned w_beat = 0;
   always @(posedge clk) begin
     if (rst_n && m_awvalid && m_awready) begin
@@ -450,7 +479,8 @@ module tb_lhr_wr;
     expect_write(REG_IRQ_STATUS, 32'h1, RESP_OKAY);
     expect_read(REG_IRQ_STATUS, 32'h0);
     reg_read(REG_COUNTERS + 4 * CNT_RING_WAIT, data, resp);
-    $display("tb_lhr_wr: %0d records published, %0d ring-wait cycles", sw_rd, data);
+    $display("tb_lhr_wr: %0d records published, %0d ring-wait cycles, %0d short bursts", sw_rd,
+             data, short_bursts);
     if (data == 0) fail("RING_WAIT never counted");
     expect_write(REG_CTRL, 32'h2 | 32'h1, RESP_OKAY);
     expect_read(REG_COUNTERS + 4 * CNT_RING_WAIT, 32'd0);
