@@ -1,0 +1,419 @@
+// Ranging unit
+
+module ty_lhr_range
+  import ty_lhr_pkg::*;
+  import ty_lhr_range_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // Ranging reads the gate, the scale, the shift and the channel table only
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic i_stop,
+    input logic i_halted,
+
+    input  logic      i_meta_valid,
+    output logic      o_meta_ready,
+    input  col_meta_t i_meta,
+
+    input  logic [LANES-1:0] i_ret_valid,
+    output logic [LANES-1:0] o_ret_ready,
+    input  ret_t [LANES-1:0] i_ret,
+
+    output logic o_rec_valid,
+    input  logic i_rec_ready,
+    output rec_t o_rec,
+
+    output cnt_evt_t o_cnt,
+    output logic     o_busy
+);
+
+  localparam int unsigned META_DEPTH = 4;
+  localparam int unsigned META_CNT_W = $clog2(META_DEPTH + 1);
+  localparam int unsigned INTENSITY_DIFF_W = INTENSITY_W + 1;
+
+  // Metadata queue, whose head is the column being ranged
+  logic                                                   meta_ready;
+  logic                                                   meta_valid;
+  col_meta_t                                              meta;
+  logic                                                   meta_pop;
+  logic        [      META_CNT_W-1:0]                     meta_count;
+
+  // Lane arbitration
+  logic        [           LANES-1:0]                     end_mark;
+  logic        [           LANES-1:0]                     eligible;
+  logic                                                   all_end;
+  logic        [          LANE_W-1:0]                     grant_lane;
+  logic                                                   can_take;
+  logic                                                   take_point;
+  logic                                                   take_end;
+  logic        [          LANE_W-1:0]                     turn_r;
+  logic                                                   closing_r;
+  logic        [     POINT_CNT_W-1:0]                     points_r;
+
+  // Channel table columns
+  logic        [        CHANNELS-1:0][RANGE_OFFSET_W-1:0] range_offset;
+  logic        [        CHANNELS-1:0][          AZ_W-1:0] az_offset;
+  logic        [        CHANNELS-1:0][        TRIG_W-1:0] cos_el;
+  logic        [        CHANNELS-1:0][        TRIG_W-1:0] sin_el;
+
+  // Front stages: the taken return, then p and q, then dividend and divisor
+  logic                                                   advance;
+  ret_t                                                   take_nxt;
+  logic                                                   take_valid_r;
+  ret_t                                                   take_ret_r;
+  logic        [          LANE_W-1:0]                     take_lane_r;
+  logic                                                   diff_valid_r;
+  ret_side_t                                              diff_side_r;
+  logic        [          FILT_W-1:0]                     p_r;
+  logic        [          FILT_W-1:0]                     q_r;
+  logic                                                   div_valid_r;
+  ret_side_t                                              div_side_r;
+  logic        [       DIV_NUM_W-1:0]                     num_r;
+  logic        [       DIV_DEN_W-1:0]                     den_r;
+
+  // Divider, range and coordinates
+  logic                                                   sub_valid;
+  logic        [        SUBBIN_W-1:0]                     subbin;
+  ret_side_t                                              sub_side;
+  tof_side_t                                              tof_side_in;
+  logic                                                   range_valid;
+  logic        [         RANGE_W-1:0]                     range;
+  logic                                                   range_clip;
+  tof_side_t                                              range_side;
+  coord_side_t                                            coord_side_in;
+  logic                                                   point_valid;
+  logic        [         COORD_W-1:0]                     x;
+  logic        [         COORD_W-1:0]                     y;
+  logic        [         COORD_W-1:0]                     z;
+  logic                                                   coord_clip;
+  coord_side_t                                            point_side;
+  logic                                                   div_busy;
+  logic                                                   tof_busy;
+  logic                                                   coord_busy;
+
+  // Records
+  logic        [       AMBIENT_W-1:0]                     ambient;
+  logic        [INTENSITY_DIFF_W-1:0]                     intensity_diff;
+  logic        [     INTENSITY_W-1:0]                     intensity;
+  logic        [          WORD_W-1:0]                     point_word0;
+  logic        [          WORD_W-1:0]                     point_word1;
+  logic        [          WORD_W-1:0]                     column_word0;
+  logic        [          WORD_W-1:0]                     column_word1;
+  rec_t                                                   rec_nxt;
+  logic                                                   out_ready;
+  logic                                                   out_valid;
+
+  ty_fifo #(
+      .DATA_W($bits(col_meta_t)),
+      .DEPTH (META_DEPTH)
+  ) u_meta_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(i_meta_valid),
+      .o_ready(meta_ready),
+      .i_data (i_meta),
+      .o_valid(meta_valid),
+      .i_ready(meta_pop),
+      .o_data (meta),
+      .o_count(meta_count)
+  );
+
+  assign o_meta_ready = meta_ready && i_rst_n;
+
+  // Split the channel table
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      range_offset[channel] = i_cfg.chan[channel].range_offset;
+      az_offset[channel]    = i_cfg.chan[channel].az_offset;
+      cos_el[channel]       = i_cfg.chan[channel].cos_el;
+      sin_el[channel]       = i_cfg.chan[channel].sin_el;
+    end
+  end
+
+  // The whole pipeline moves while the output has room, and holds while halted
+  assign advance = out_ready && !i_halted;
+
+  // Split the lane heads into returns and end marks
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      end_mark[lane] = i_ret[lane].end_mark;
+    end
+  end
+
+  assign eligible = i_ret_valid & ~end_mark;
+  assign all_end  = &(i_ret_valid & end_mark);
+
+  // Pick the first lane with a return, counting from the lane whose turn it is
+  always_comb begin
+    grant_lane = turn_r;
+    for (int step = LANES - 1; step >= 0; step--) begin
+      if (eligible[turn_r+LANE_W'(step)]) grant_lane = turn_r + LANE_W'(step);
+    end
+  end
+
+  // Take nothing of the next column until the previous column record has left the pipeline,
+  // because every stage reads the column's azimuth, totals and mask at the queue head.
+  assign can_take   = advance && meta_valid && !closing_r;
+  assign take_point = can_take && (eligible != '0);
+  assign take_end   = can_take && all_end;
+
+  always_comb begin
+    o_ret_ready = '0;
+    if (take_point) o_ret_ready[grant_lane] = 1'b1;
+    if (take_end) o_ret_ready = '1;
+    o_ret_ready = o_ret_ready & {LANES{i_rst_n}};
+  end
+
+  // Turn, column close and the column's point count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      turn_r    <= '0;
+      closing_r <= 1'b0;
+      points_r  <= '0;
+    end else begin
+      if (take_point) turn_r <= grant_lane + 1'b1;
+      if (take_end) closing_r <= 1'b1;
+      else if (meta_pop) closing_r <= 1'b0;
+      if (take_point) points_r <= points_r + 1'b1;
+      else if (meta_pop) points_r <= '0;
+    end
+  end
+
+  // Front stage valids
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      take_valid_r <= 1'b0;
+      diff_valid_r <= 1'b0;
+      div_valid_r  <= 1'b0;
+    end else if (advance) begin
+      take_valid_r <= take_point || take_end;
+      diff_valid_r <= take_valid_r;
+      div_valid_r  <= diff_valid_r;
+    end
+  end
+
+  // Register the taken return, marked as a column token when the end marks go
+  always_comb begin
+    take_nxt          = i_ret[grant_lane];
+    take_nxt.end_mark = take_end;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      take_ret_r  <= take_nxt;
+      take_lane_r <= grant_lane;
+    end
+  end
+
+  // Compute p and q, zero for a column token
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      diff_side_r.column  <= take_ret_r.end_mark;
+      diff_side_r.channel <= {take_lane_r, take_ret_r.channel};
+      diff_side_r.rank    <= take_ret_r.rank;
+      diff_side_r.bin     <= take_ret_r.bin;
+      diff_side_r.count   <= take_ret_r.count;
+      p_r                 <= take_ret_r.end_mark ? '0 : take_ret_r.f_peak - take_ret_r.f_prev;
+      q_r                 <= take_ret_r.end_mark ? '0 : take_ret_r.f_peak - take_ret_r.f_next;
+    end
+  end
+
+  // Dividend 129 p + q and divisor 2 p + 2 q
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      div_side_r <= diff_side_r;
+      num_r      <= (DIV_NUM_W'(p_r) << 7) + DIV_NUM_W'(p_r) + DIV_NUM_W'(q_r);
+      den_r      <= (DIV_DEN_W'(p_r) + DIV_DEN_W'(q_r)) << 1;
+    end
+  end
+
+  ty_lhr_range_div #(
+      .NUM_W (DIV_NUM_W),
+      .DEN_W (DIV_DEN_W),
+      .QUO_W (SUBBIN_W),
+      .SIDE_W($bits(ret_side_t))
+  ) u_div (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (i_stop),
+      .i_advance(advance),
+      .i_valid  (div_valid_r),
+      .i_num    (num_r),
+      .i_den    (den_r),
+      .i_side   (div_side_r),
+      .o_valid  (sub_valid),
+      .o_quo    (subbin),
+      .o_side   (sub_side),
+      .o_busy   (div_busy)
+  );
+
+  assign tof_side_in = '{ret: sub_side, subbin: subbin};
+
+  ty_lhr_range_tof #(
+      .SIDE_W($bits(tof_side_t))
+  ) u_tof (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_stop),
+      .i_advance     (advance),
+      .i_gate_start  (i_cfg.gate_start),
+      .i_bin_shift   (i_cfg.bin_shift),
+      .i_range_scale (i_cfg.range_scale),
+      .i_range_offset(range_offset),
+      .i_valid       (sub_valid),
+      .i_bin         (sub_side.bin),
+      .i_subbin      (subbin),
+      .i_channel     (sub_side.channel),
+      .i_side        (tof_side_in),
+      .o_valid       (range_valid),
+      .o_range       (range),
+      .o_range_clip  (range_clip),
+      .o_side        (range_side),
+      .o_busy        (tof_busy)
+  );
+
+  assign coord_side_in = '{tof: range_side, range: range, range_clip: range_clip};
+
+  ty_lhr_range_coord #(
+      .SIDE_W($bits(coord_side_t))
+  ) u_coord (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_stop),
+      .i_advance  (advance),
+      .i_out_shift(i_cfg.out_shift),
+      .i_az_offset(az_offset),
+      .i_cos_el   (cos_el),
+      .i_sin_el   (sin_el),
+      .i_azimuth  (meta.azimuth),
+      .i_valid    (range_valid),
+      .i_range    (range),
+      .i_channel  (range_side.ret.channel),
+      .i_side     (coord_side_in),
+      .o_valid    (point_valid),
+      .o_x        (x),
+      .o_y        (y),
+      .o_z        (z),
+      .o_clip     (coord_clip),
+      .o_side     (point_side),
+      .o_busy     (coord_busy)
+  );
+
+  // Intensity max(0, (h << 6) - a), with a = total >> 4 of the channel
+  assign ambient = AMBIENT_W'(meta.total[point_side.tof.ret.channel] >> AMBIENT_SHIFT);
+  assign intensity_diff = (INTENSITY_DIFF_W'(point_side.tof.ret.count) << SUBBIN_FRAC)
+                        - INTENSITY_DIFF_W'(ambient);
+  assign intensity = intensity_diff[INTENSITY_DIFF_W-1] ? '0 : intensity_diff[INTENSITY_W-1:0];
+
+  // Pack the point record
+  always_comb begin
+    point_word0 = '0;
+    point_word0[PT_X_LSB+:COORD_W] = x;
+    point_word0[PT_Y_LSB+:COORD_W] = y;
+    point_word0[PT_Z_LSB+:COORD_W] = z;
+    point_word0[PT_INTENSITY_LSB+:INTENSITY_W] = intensity;
+
+    point_word1 = '0;
+    point_word1[PT_RANGE_LSB+:RANGE_W] = point_side.range;
+    point_word1[PT_CHANNEL_LSB+:CHANNEL_W] = point_side.tof.ret.channel;
+    point_word1[PT_RANK_LSB+:RETURNS_W] = point_side.tof.ret.rank;
+    point_word1[PT_AMBIENT_LSB+:AMBIENT_W] = ambient;
+    point_word1[PT_BIN_LSB+:BIN_W] = point_side.tof.ret.bin;
+    point_word1[PT_SUBBIN_LSB+:SUBBIN_W] = point_side.tof.subbin;
+    point_word1[PT_SAT_BIT] = meta.saturated[point_side.tof.ret.channel];
+    point_word1[PT_RANGE_CLIP_BIT] = point_side.range_clip;
+    point_word1[PT_COORD_CLIP_BIT] = coord_clip;
+    point_word1[REC_TYPE_LSB+:2] = REC_POINT;
+  end
+
+  // Pack the column record
+  always_comb begin
+    column_word0 = '0;
+    column_word0[COL_NUMBER_LSB+:COLUMN_NUM_W] = meta.number;
+    column_word0[COL_AZIMUTH_LSB+:AZ_W] = meta.azimuth;
+    column_word0[COL_SHOTS_LSB+:SHOT_W] = meta.shots;
+    column_word0[COL_POINTS_LSB+:POINTS_W] = points_r;
+
+    column_word1 = '0;
+    column_word1[COL_SATURATED_LSB+:CHANNELS] = meta.saturated;
+    column_word1[COL_DROPPED_LSB+:DROP_W] = meta.dropped;
+    column_word1[REC_TYPE_LSB+:2] = REC_COLUMN;
+  end
+
+  assign rec_nxt.column = point_side.tof.ret.column;
+  assign rec_nxt.data = point_side.tof.ret.column ? {column_word1, column_word0}
+                                                  : {point_word1, point_word0};
+
+  // The column record leaves behind the column's last point and frees the queue head
+  assign meta_pop = point_valid && point_side.tof.ret.column && advance;
+
+  ty_skid #(
+      .DATA_W($bits(rec_t))
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(point_valid && !i_halted),
+      .o_ready(out_ready),
+      .i_data (rec_nxt),
+      .o_valid(out_valid),
+      .i_ready(i_rec_ready),
+      .o_data (o_rec)
+  );
+
+  assign o_rec_valid = out_valid && i_rst_n;
+
+  // Counter pulse and busy
+  always_comb begin
+    o_cnt       = '0;
+    o_cnt.point = o_rec_valid && i_rec_ready && !o_rec.column;
+  end
+
+  assign o_busy = meta_valid || closing_r || take_valid_r || diff_valid_r || div_valid_r
+                || div_busy || tof_busy || coord_busy || o_rec_valid;
+
+`ifndef SYNTHESIS
+  a_meta_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    i_meta_valid && !o_meta_ready |=> i_meta_valid && $stable(
+      i_meta
+  ));
+  a_rec_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
+  a_end_marks_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ret_ready & i_ret_valid & end_mark) != '0 |-> (o_ret_ready & i_ret_valid & end_mark) == '1);
+  a_one_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_ret_ready & i_ret_valid & ~end_mark
+  ));
+  a_take_with_meta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ret_ready & i_ret_valid) != '0 |-> meta_valid && !closing_r);
+  a_return_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_point |-> i_ret[grant_lane].f_prev < i_ret[grant_lane].f_peak
+                && i_ret[grant_lane].f_next <= i_ret[grant_lane].f_peak);
+  a_subbin_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    sub_valid && !sub_side.column |-> subbin <= SUBBIN_W'(1 << SUBBIN_FRAC));
+  a_pop_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) meta_pop |-> closing_r);
+  a_meta_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_count <= META_CNT_W'(META_DEPTH));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
+    a_ret_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      i_ret_valid[lane] && !o_ret_ready[lane] |=> i_ret_valid[lane] && $stable(
+        i_ret[lane]
+    ));
+  end
+`endif
+
+endmodule
