@@ -1,0 +1,2 @@
+-f rtl/lhr/ty_lhr_range.f
+dv/lhr/unit/range/tb_lhr_range.sv
