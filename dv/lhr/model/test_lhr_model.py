@@ -14,6 +14,12 @@ def say(text):
     print(f"  {text}", flush=True)
 
 
+class Group(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        print(f"\nmodel: {cls.__name__}", flush=True)
+
+
 def column_of(events, number=0, azimuth=0, shots=1):
     return lm.Column(number, azimuth, shots, list(events))
 
@@ -34,7 +40,7 @@ def filtered_with(values):
     return filtered
 
 
-class BeatTests(unittest.TestCase):
+class BeatTests(Group):
     def test_pack_events(self):
         data = lm.pack_events([(1, 2, 0x1234), (0, 0, 0), (1, 3, 5), (1, 0, 0x3FFF)])
         self.assertEqual(data & 0x1FFFF, 0x19234)
@@ -83,7 +89,7 @@ class BeatTests(unittest.TestCase):
             lm.Config(ring_base=0x800).register_writes()
 
 
-class HistogramTests(unittest.TestCase):
+class HistogramTests(Group):
     def test_gate_edges(self):
         cfg = lm.Config(gate_start=100, bin_shift=2, chan_enable=0xFFFF & ~(1 << 9))
         events = [(0, 99), (0, 100), (0, 103), (0, 104), (0, 4195), (0, 4196), (9, 200)]
@@ -119,7 +125,7 @@ class HistogramTests(unittest.TestCase):
         self.assertEqual(taken, (1 << 20) + 5)
 
 
-class FilterTests(unittest.TestCase):
+class FilterTests(Group):
     def test_single_count(self):
         hist = np.zeros((1, lm.BINS), dtype=np.int64)
         hist[0, 10] = 1
@@ -144,7 +150,7 @@ class FilterTests(unittest.TestCase):
         self.assertLess(int(filtered.max()), 1 << 21)
 
 
-class ThresholdTests(unittest.TestCase):
+class ThresholdTests(Group):
     def test_threshold(self):
         cfg = lm.Config(weight=[1, 2, 3, 4, 5, 6, 7], thr_k=40, thr_floor=7)
         # a = 62, A = 1736 >> 6 = 27, root 5, (40 * 5) >> 4 = 12
@@ -161,7 +167,7 @@ class ThresholdTests(unittest.TestCase):
         self.assertEqual(lm.threshold(cfg, 15), 9)
 
 
-class PeakTests(unittest.TestCase):
+class PeakTests(Group):
     def test_local_maximum_rule(self):
         filtered = filtered_with({
             4: 1, 5: 3, 6: 2,
@@ -213,7 +219,7 @@ class PeakTests(unittest.TestCase):
         self.assertEqual(lm.decode_column(result.column_record)["points"], 0)
 
 
-class SubbinTests(unittest.TestCase):
+class SubbinTests(Group):
     def test_formula(self):
         self.assertEqual(lm.subbin(9, 9), 32)
         self.assertEqual(lm.subbin(1, 0), 64)
@@ -224,7 +230,7 @@ class SubbinTests(unittest.TestCase):
         self.assertEqual(lm.subbin(1, 1000000), 0)
 
 
-class RangeTests(unittest.TestCase):
+class RangeTests(Group):
     def test_range(self):
         cfg = lm.Config(gate_start=100, bin_shift=1, range_scale=65536)
         # t = 6400 + (672 << 1) = 7744, one millimetre a TDC unit
@@ -253,7 +259,7 @@ class RangeTests(unittest.TestCase):
         self.assertEqual(lm.range_mm(cfg, 0, 1023, 64), (262143, True))
 
 
-class SineTests(unittest.TestCase):
+class SineTests(Group):
     def test_table(self):
         table = lm.sine_table()
         self.assertEqual(len(table), 1025)
@@ -286,7 +292,7 @@ class SineTests(unittest.TestCase):
         self.assertEqual(lm.cosine(3584), 23170)
 
 
-class CoordinateTests(unittest.TestCase):
+class CoordinateTests(Group):
     def test_floor(self):
         cfg = lm.Config()
         cfg.cos_el[0] = 16384
@@ -318,7 +324,7 @@ class CoordinateTests(unittest.TestCase):
         self.assertEqual(lm.coordinates(cfg, 0, 0, 262143)[2:], (-32768, True))
 
 
-class RecordTests(unittest.TestCase):
+class RecordTests(Group):
     def test_point_packing(self):
         rec = lm.pack_point(-2, 0x1234, -32768, 0xABCD, 0x3FFFF, 10, 3, 0x5A5A, 1023, 64, 1, 0, 1)
         self.assertEqual(rec & ((1 << 64) - 1), 0xABCD_8000_1234_FFFE)
@@ -373,7 +379,7 @@ class RecordTests(unittest.TestCase):
         self.assertEqual(lm.decode_column(result.column_record)["saturated"], 0)
 
 
-class SceneTests(unittest.TestCase):
+class SceneTests(Group):
     def test_beat_stream(self):
         cfg = scenes.sensor_config(1.0)
         rng = np.random.default_rng(11)
@@ -422,7 +428,7 @@ class SceneTests(unittest.TestCase):
             self.assertAlmostEqual(lm.range_mm(cfg, channel, b, 32)[0], distance, delta=1.0)
 
 
-class CheckTests(unittest.TestCase):
+class CheckTests(Group):
     def test_find_peaks_check_catches_a_bad_return(self):
         cfg = scenes.sensor_config(1.0)
         beats, _ = scenes.render("boxes", np.random.default_rng(3), cfg, 1)
@@ -463,7 +469,7 @@ class CheckTests(unittest.TestCase):
         self.assertFalse(detect.score(cfg, [], truth)["meets"])
 
 
-class DetectionTests(unittest.TestCase):
+class DetectionTests(Group):
     COLUMNS = 12
 
     def measure(self, kind, sigma, seed, **options):
@@ -493,6 +499,7 @@ class DetectionTests(unittest.TestCase):
     def test_target_at_200_photons_and_sigma_2(self):
         # The spread of any range estimate is at least sigma over the root of the photon count,
         # 0.14 bin here, so no more than about 92 % of ranges can fall within 1/4 bin
+        say("known issue: the 1/4 bin figure at sigma 2 and 200 photons")
         result, _ = self.measure("ground", 2.0, 40, ambient=2.0, photons=(220, 220))
         self.assertTrue(result["meets"])
 
