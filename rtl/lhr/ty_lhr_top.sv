@@ -282,8 +282,9 @@ module ty_lhr_top
   );
 
 `ifndef SYNTHESIS
+  // Sampled reset rather than disable iff, which would see the release edge too early
   a_evt_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_ready);
+  assert property (@(posedge i_clk) i_rst_n |-> o_evt_ready);
   a_counter_owners :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ingest_cnt & range_cnt) == '0 && (ingest_cnt & wr_cnt) == '0 && (range_cnt & wr_cnt) == '0);
