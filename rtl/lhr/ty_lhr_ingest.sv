@@ -107,6 +107,7 @@ module ty_lhr_ingest
   logic                                          open_accum;
   logic                                          open_drop;
   logic                                          sat_count;
+  logic                                          pass_free;
   buf_t                                          sat_buf;
 
   // Outputs
@@ -230,10 +231,17 @@ module ty_lhr_ingest
     end
   end
 
-  // Offer the oldest full buffer once its increments have drained
+  // Offer the oldest full buffer once its increments have drained and the last pass has ended
+  always_comb begin
+    pass_free = 1'b1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buf_state_r[b] == BUF_PROC) pass_free = i_pass_done;
+    end
+  end
+
   always_comb begin
     o_meta_valid    = buf_state_r[proc_next_r] == BUF_FULL && i_accum_idle[proc_next_r]
-                   && !i_halted && !i_stop;
+                   && pass_free && !i_halted && !i_stop;
     o_meta = meta_r[proc_next_r];
     o_meta.saturated = i_sat[proc_next_r];
   end
@@ -282,11 +290,12 @@ module ty_lhr_ingest
     end
   end
 
+  // Report the clear pass from the start cycle on
   assign o_clear_start = clear_start_r;
-  assign o_clearing    = clearing_r;
+  assign o_clearing    = clearing_r || i_start;
 
   always_comb begin
-    o_busy = clearing_r;
+    o_busy = o_clearing;
     for (int b = 0; b < BUFFERS; b++) begin
       if (buf_state_r[b] == BUF_FULL || buf_state_r[b] == BUF_PROC) o_busy = 1'b1;
     end
