@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the Tychy-LHR histogram unit testbench."""
+"""Run the Tychy-LHR ingest and histogram unit testbenches."""
 
 import argparse
 import concurrent.futures
@@ -17,11 +17,14 @@ SIM_RUN = ROOT / "tools" / "sim-run"
 UNITS = [
     ("lhr_hist", "dv/lhr/unit/hist/tb_ty_lhr_hist.f", "tb_ty_lhr_hist", 1, []),
     ("lhr_hist_s2", "dv/lhr/unit/hist/tb_ty_lhr_hist.f", "tb_ty_lhr_hist", 2, []),
+    ("lhr_ingest", "dv/lhr/unit/hist/tb_ty_lhr_ingest.f", "tb_ty_lhr_ingest", 1, []),
+    ("lhr_ingest_s2", "dv/lhr/unit/hist/tb_ty_lhr_ingest.f", "tb_ty_lhr_ingest", 2, []),
 ]
 
 # Design modules of each testbench, whose flops and memories start from random values
 DESIGN = {
     "tb_ty_lhr_hist": ["ty_lhr_hist"],
+    "tb_ty_lhr_ingest": ["ty_lhr_ingest", "ty_lhr_hist"],
 }
 
 # Units whose failure is a listed known issue, with the reason
@@ -68,7 +71,7 @@ def main():
         print("no unit test matches", flush=True)
         return 1
     state = "unknown start state" if args.x_start else "random start state"
-    print(f"running {len(units)} histogram unit tests, {args.j} at a time, {state}", flush=True)
+    print(f"running {len(units)} ingest and histogram unit tests, {args.j} at a time, {state}", flush=True)
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
