@@ -93,6 +93,7 @@ module ty_lhr_wr
   logic   [ RING_INDEX_W-1:0] free;
   logic                       ring_full;
   logic   [    BURST_N_W-1:0] room_r;
+  logic   [ RING_INDEX_W-1:0] rd_index_r;
   logic   [ RING_INDEX_W-1:0] rd_seen_r;
   logic   [    BURST_N_W-1:0] room_nxt;
   logic   [    BURST_N_W-1:0] to_page;
@@ -165,7 +166,7 @@ module ty_lhr_wr
     end
   end
 
-  assign used = issue_index_r - i_rd_index;
+  assign used = issue_index_r - rd_index_r;
   assign ring_full = |(used & ~size_mask);
   assign free = ~used & size_mask;
 
@@ -209,10 +210,10 @@ module ty_lhr_wr
   assign burst_column = |(col_from_issue & burst_mask);
 
   // Issue when a burst's worth waits or a column record waits
-  // The room is registered, so a burst waits one cycle after the read index moves to
-  // take its size from the index as it stands
+  // The read index and the room are registered, so a burst waits two cycles after the
+  // read index moves to take its size from the index as it stands
   assign issue = !aw_valid_r && !drop_r && !frozen_r && !i_halted && !i_start && !i_stop &&
-                 (i_rd_index == rd_seen_r) &&
+                 (i_rd_index == rd_index_r) && (rd_index_r == rd_seen_r) &&
                  (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) && (burst_n != '0) &&
                  ((waiting_r >= BUF_CNT_W'(BURST_RECORDS)) || (|col_flag_r));
 
@@ -262,13 +263,15 @@ module ty_lhr_wr
     if (!i_rst_n) begin
       issue_index_r <= '0;
       room_r        <= '0;
+      rd_index_r    <= '0;
       rd_seen_r     <= '0;
       aw_valid_r    <= 1'b0;
       outstanding_r <= '0;
       ring_wait_r   <= 1'b0;
     end else begin
       room_r      <= (i_start || i_stop) ? '0 : room_nxt;
-      rd_seen_r   <= i_rd_index;
+      rd_index_r  <= i_rd_index;
+      rd_seen_r   <= rd_index_r;
       ring_wait_r <= (waiting_r != '0) && ring_full;
 
       if (i_start) issue_index_r <= '0;
