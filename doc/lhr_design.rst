@@ -93,3 +93,141 @@ to the writer with ``rec_valid`` and ``rec_ready``. The writer reports
 ``wr_stat_t`` to the registers. Every unit gives its counter increments in a
 ``cnt_evt_t`` field and a ``busy`` flag, and ``STATUS.BUSY`` is their OR with
 the clear pass.
+
+Registers, writer and top
+-------------------------
+
+Registers
+~~~~~~~~~
+
+``ty_lhr_regs`` takes AW and W in either order, holds whichever arrives
+first, and performs the write in the cycle in which it has both. ``bvalid``
+rises in the next cycle, which is the first cycle to see the new value. AW
+and W are not taken while a response is pending. ``arready`` is low while a
+write is open or while ``awvalid`` or ``wvalid`` is high, so a write presented
+together with a read goes first. Read data are registered from the read
+multiplexer in the cycle in which the address is taken. Every ready and
+valid output of the slave is low in reset. Address bits 1:0 are not decoded,
+so an unaligned address reaches the word that contains it.
+
+A write answers SLVERR and changes nothing when its word is outside the map,
+when it targets configuration or the channel table while ``ENABLE`` is set,
+when it leaves an illegal ``NUM_RETURNS`` or ``RING_SIZE``, or when it sets
+``ENABLE`` while ``BUSY`` reads 1. Legality is judged on the value after the
+byte strobes, so a write with the strobe of byte 0 clear keeps the old legal
+value and answers OKAY.
+
+.. list-table:: Control signals, cycles counted from the write's handshake cycle (cycle 0)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Timing
+   * - ``enable``
+     - Changes at the end of cycle 0
+   * - ``start``, ``stop``
+     - High in cycle 1 only, for a write that sets or clears ``ENABLE``
+   * - ``halted``
+     - Set three cycles after the B handshake of the first response other
+       than OKAY (the writer registers the response, then pulses ``error``).
+       Cleared at the end of cycle 0 of a write that sets ``ENABLE``
+   * - ``rd_index``
+     - ``RING_RD``, changed at the end of cycle 0 and zeroed by a write that
+       sets ``ENABLE``
+
+``STATUS.BUSY`` is the OR of the busy flags of ingest, the four peak lanes,
+ranging and the writer, the clear pass and the ``start`` pulse. The pulse is
+included so that the cycle between the write and the first cycle of the clear
+pass never reads idle.
+
+The nine counters add the ``cnt_evt_t`` increments of every cycle (up to four
+events of a kind, up to 16 saturated channels). ``CNT_CLEAR`` zeroes them at
+the end of cycle 0, and the increment of that cycle is lost, as the
+specification requires. ``IRQ_STATUS.COL_DONE`` is set by the writer's
+``col_done`` pulse, ``COL_DROP`` by the dropped-column increment and
+``ERROR`` by the writer's first ``error`` pulse. ``o_irq`` is registered from
+the next values of ``IRQ_STATUS`` and ``IRQ_ENABLE``, so it changes at the
+same edge as they do.
+
+Writer
+~~~~~~
+
+``ty_lhr_wr`` buffers records in a ``ty_fifo`` of 16 records (two bursts,
+2,048 bits of flops). A 16-bit vector beside it, indexed by slot, marks the
+column records that are not yet in a burst. Two counts divide the buffer into
+records waiting for a burst and records in an issued burst whose beats have
+not all been presented.
+
+A burst is issued when the AW register is empty, fewer than four bursts await
+their response, the writer is neither halted nor frozen, no ``start`` or
+``stop`` is present, and eight records wait or a column flag is set. It takes
+N records, the smallest of eight, the waiting records, the room and the slots
+before the next 4 KiB boundary. The room is registered from the issued index
+and a registered copy of ``rd_index``. A burst waits until ``rd_index`` has
+been stable for two cycles, so its size uses ``RING_RD`` as it stands. A
+burst held in the AW register keeps the next one out for at least a cycle, so
+the registered room always includes the last burst. The address is
+``RING_BASE`` plus 16 times the issued index modulo 2^n. A burst never wraps
+the ring, because the ring is a whole number of 4 KiB pages.
+
+At the AW handshake the burst's record count enters two four-entry queues,
+one that paces the W beats and one that matches the responses. The beats pass
+through a ``ty_skid`` so that the W outputs come from flops. Each record gives
+its low word and then its high word, and leaves the buffer with the high
+word.
+
+``bready`` is high out of reset. Each response is registered and handled in
+the next cycle. An OKAY response adds the burst's records to ``RING_WR`` and
+pulses ``col_done`` when the burst holds a column record. The first other
+response freezes the writer and pulses ``error`` with the response, and the
+registers copy ``RING_WR`` into ``ERR_INDEX`` in that cycle. Responses are
+counted but publish nothing while frozen. ``RING_WR`` moves two cycles after
+the B handshake, and ``COL_DONE`` is set one cycle later. ``start`` zeroes
+both indices and leaves the freeze.
+
+``stop`` clears the waiting count and the column flags and holds
+``rec_ready`` low. Once the beats of every issued burst have been presented,
+the buffer is flushed. Issued bursts complete and their responses are handled
+as usual.
+
+The writer is busy while it holds a record, an AW, an outstanding burst, a
+flush, a registered response or a status pulse. ``RING_WAIT`` counts the
+cycles in which a record waits and the ring is full, judged with the
+registered read index, so a count ends one cycle after ``RING_RD`` moves.
+
+Top
+~~~
+
+``ty_lhr_top`` connects the units by name with the ports of the
+specification. The column metadata reach the four peak lanes and ranging
+together. Each of them sees ``meta_valid`` only when all of them are ready,
+and ingest sees the AND of their readies. Each unit drives only its own
+fields of ``cnt_evt_t`` and leaves the rest zero, so the top ORs them, and an
+assertion checks that no two units drive one bit in the same cycle. The
+AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
+
+.. list-table:: Synthesis at the slow corner, 2,604 ps period
+   :header-rows: 1
+   :widths: 20 15 40 25
+
+   * - Unit
+     - Worst slack
+     - Worst path
+     - Command
+   * - ``ty_lhr_regs``
+     - 242 ps
+     - Counter increment to a counter
+     - ``make synth UNIT=ty_lhr_regs``
+   * - ``ty_lhr_wr``
+     - 214 ps
+     - ``RING_SIZE`` to the AW address
+     - ``make synth UNIT=ty_lhr_wr``
+
+The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
+together against a memory with random ready and response delays, on six
+seeds (``make test-lhr-unit``). It checks the reset values, unmapped and
+illegal writes, byte strobes, the records in every published slot, burst
+sizes, addresses and the 4 KiB rule, the W order and the four-burst limit,
+``COL_DONE``, ``RING_WAIT`` and ``CNT_CLEAR``, a stop with bursts in flight,
+and a bus error with ``ERR_INDEX`` against the records of the OKAY bursts
+before it. Resets in mid-traffic are left to the top-level tests.
