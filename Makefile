@@ -53,7 +53,8 @@ elab-%:
 
 # Tychy-LHR: one build, its model's self-tests and the runners of its unit testbenches
 LHR_MODEL_TESTS  := dv.lhr.model.test_lhr_model
-LHR_UNIT_RUNNERS := dv/lhr/unit/hist/run_hist.py dv/lhr/unit/peak/run_peak.py dv/lhr/unit/wr/run_wr.py
+LHR_UNIT_RUNNERS := dv/lhr/unit/hist/run_hist.py dv/lhr/unit/peak/run_peak.py dv/lhr/unit/range/run_range.py \
+  dv/lhr/unit/wr/run_wr.py
 
 lint-lhr:
 	@echo "lint ty_lhr_top"
