@@ -231,3 +231,199 @@ sizes, addresses and the 4 KiB rule, the W order and the four-burst limit,
 ``COL_DONE``, ``RING_WAIT`` and ``CNT_CLEAR``, a stop with bursts in flight,
 and a bus error with ``ERR_INDEX`` against the records of the OKAY bursts
 before it. Resets in mid-traffic are left to the top-level tests.
+
+Ingest and histogram
+--------------------
+
+Ingest
+~~~~~~
+
+``ty_lhr_ingest`` registers each beat together with the state that judges it
+(``ENABLE``, ``HALTED``, the start pulse and the clear pass), so every beat
+is judged by the state of the cycle in which it was on the port. One cycle
+later the beat meets the column state, which holds every earlier beat, and
+the unit classifies the four slots, counts the channel totals and shot count
+of the open column, and opens, closes or drops columns. Taken events leave
+through a second register as increments, one a lane.
+
+.. list-table:: Ingest timing, in cycles after the beat is on the port
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 0
+     - Beat and its judging state registered. ``o_evt_ready`` is
+       ``i_rst_n``, so the port takes a beat in every cycle out of reset
+   * - 1
+     - Gate and bin of each slot, taken, gated or lost, channel totals,
+       column open, close or drop, buffer state
+   * - 2
+     - Increments, ``accum_start`` and counter increments (``cnt_evt_t``)
+       at the outputs
+
+The start and stop pulses act on the cycle in which they arrive and win over
+the beat that is then in cycle 1. A beat on the port in the cycle of a start
+or stop is lost, because it sees the clear pass or ``ENABLE`` cleared. ``o_clearing`` is set from the start
+cycle to the cycle after the histogram's clear pass ends, and ``o_busy`` is
+``o_clearing`` or any buffer FULL or PROC.
+
+The buffers take turns. A column accumulates in the buffer after the one
+that accumulated last, and the column is dropped when that buffer is not
+FREE. The other buffer cannot be FREE then, because it holds an earlier
+column, whose pass runs first. Each buffer keeps the metadata of its column:
+the number, the azimuth, the shot count, the drop count taken when the column
+opened, and the 16 in-gate totals. The saturation flags come from the
+histogram when the metadata is offered.
+
+.. list-table:: Buffer states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Change
+     - When
+   * - FREE to ACCUM
+     - A column opens and this buffer is next in turn. ``accum_start``
+       clears its saturation flags
+   * - ACCUM to FULL
+     - The column's COLUMN beat, which adds one to ``COLUMNS`` and marks
+       the buffer for ``SAT_CHANNELS``
+   * - FULL to PROC
+     - The metadata handshake of the oldest FULL buffer. The offer is made
+       only once the histogram reports the buffer drained (``accum_idle``)
+       and the previous pass has ended (it may end in the same cycle), and
+       never while halted or in the stop cycle. The pass starts in the
+       handshake cycle
+   * - PROC to FREE
+     - ``pass_done``. A beat in the ``pass_done`` cycle sees the buffer
+       FREE
+   * - Any to FREE
+     - ``start`` or ``stop``. ``stop`` also aborts the pass
+       (``pass_abort``) in its own cycle
+
+``SAT_CHANNELS`` counts a closed column's saturated channels once its
+buffer has drained, so the flags of its last increments are included, and a
+stop after the close does not lose the count.
+
+Histogram lanes
+~~~~~~~~~~~~~~~
+
+``ty_lhr_hist`` holds four ``ty_lhr_hist_lane`` instances and the clear pass
+counter. Each lane has one ``ty_ram_2p`` a buffer, 1,024 words of 40 bits
+(four 10-bit bins of one channel, word address {channel, bin[9:2]}). In
+synthesis the wrapper builds each RAM from eight ``fakeregfile_128x64``
+macros in rows of 128 words, with 24 bits of every word unused, so the unit
+has 64 macros. The RAM reads with one cycle of latency, and each buffer's
+read and write ports are switched between the increment pipeline, the
+process pass and the clear pass.
+
+.. list-table:: Increment pipeline of a lane
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A
+     - Increment registered from ingest, RAM read of its word
+   * - B
+     - Read data at the RAM output. The word and buffer are compared with
+       the increments in C and in W1
+   * - C
+     - Read data registered. The newest matching word is selected, the bin
+       is incremented or found at 1,023 (which sets the channel's
+       saturation flag), and the word is written back
+   * - W1, W2
+     - The words written one and two cycles earlier, with their address and
+       buffer
+
+A younger increment on the same word and buffer misses in the RAM the
+writes of the one or two increments ahead of it, so C takes the word from W1
+when the increment one cycle ahead matched, else from W2 when the one two
+cycles ahead matched, else from the RAM. Increments three or more cycles
+apart meet in the RAM. When A reads the word that C writes in the same cycle,
+the read is not issued, because the macros leave that read undefined and the
+wrapper asserts against it. The increment then takes the word from W2. The
+compare includes the buffer, so the last increments of one column never
+reach the first of the next. A lane takes one increment every cycle and
+never stalls.
+
+``accum_idle[b]`` is a register that is set when neither A, B nor C holds an
+increment of buffer b, so every write and saturation flag of the buffer has
+landed by the cycle in which it reads 1.
+
+Process and clear passes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The process pass reads the words of its buffer in address order, writes zero
+to each word in the cycle after its read, and passes the read data through a
+register into a four-word FIFO in front of ``word_valid`` and
+``word_ready``. A read is issued only while the FIFO has room for it and for
+every read still in flight, so backpressure stops the reads and never loses
+a word. A lane is done when its last zero has been written, and
+``pass_done`` is one cycle long when all four lanes are done. The last few
+words may still sit in the FIFOs at that point. ``pass_abort`` flushes the
+FIFOs and stops the pass in its own cycle, and ``word_valid`` is low in that
+cycle.
+
+The clear pass writes zero to one word of all eight buffers a cycle and
+takes 1,024 cycles. Ingest starts it in the cycle after reset and after each
+start, and no increment or process pass runs meanwhile.
+
+Hand-over
+~~~~~~~~~
+
+A buffer changes hands only when the pipelines that use it have drained:
+
+* A FULL buffer's pass starts only when ``accum_idle`` shows no increment
+  of it in flight, so the pass reads every count of the column.
+* A buffer becomes FREE only at ``pass_done``, after its last zero has been
+  written, so the first increment of the next column reads a clean word.
+
+The last event of a column reaches the histogram two cycles after its beat
+and drains four cycles later. With the peak lanes taking one word every four
+cycles, the unit testbench measures at most 4,089 cycles from a COLUMN beat
+to the buffer being FREE, against the limit of 4,160 (``make
+test-lhr-unit``).
+
+Testbenches
+~~~~~~~~~~~
+
+Two testbenches in ``dv/lhr/unit/hist`` run in ``make test-lhr-unit``, each
+on two seeds and from a random start state. ``tb_ty_lhr_hist`` drives the
+histogram alone against its own reference counts: the same bin and the same
+word at distances of 0 to 6 cycles on every lane and both buffers, random
+increments on a few words, saturation with exactly 1,023 events and with
+more, hand-over with the first and last increments of each column on the
+first words of each lane, random and heavy backpressure on the words, columns
+of 4,160 cycles with the peak lanes taking one word every four cycles, a pass
+abort and a reset mid-pass. ``tb_ty_lhr_ingest`` drives the event port of
+ingest and the histogram together against a reference of the column flow
+and checks every column's metadata and words, the counter increments, and
+that columns of 4,160 cycles or more never drop. It covers disabled
+channels, both gate edges, reserved beats, runs of short columns that drop,
+halt, stop mid-column and mid-pass, and reset mid-column with a beat in the
+first cycle after it. Neither testbench reaches the saturation of a 20-bit
+total, of a shot or drop count, or the wrap of the column number.
+
+Timing
+~~~~~~
+
+Both units were synthesized alone at the slow corner with ``make synth
+UNIT=ty_lhr_hist SYNTH_F=rtl/lhr/ty_lhr_hist.f`` and with
+``UNIT=ty_lhr_ingest``. Every port has an input or output delay of 900 ps
+in these runs.
+
+.. list-table:: Slow corner, 2,604 ps period
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Worst slack
+     - Worst path
+   * - ``ty_lhr_hist``
+     - 683 ps
+     - ``pass_abort`` to ``word_valid``, port to port. The worst internal
+       path (780 ps) runs from the forward select to the RAM write data
+   * - ``ty_lhr_ingest``
+     - 162 ps
+     - ``GATE_START`` through the gate, the taken flag and a channel total
