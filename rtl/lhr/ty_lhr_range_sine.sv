@@ -33,8 +33,9 @@ module ty_lhr_range_sine
     end
   end
 
-  // Look up and apply the sign
-  assign magnitude = SINE_TABLE[index_r];
+  // Look up and apply the sign. Index 1024 is read apart, so no read can pass the table's end.
+  assign magnitude = index_r[QUARTER_W] ? SINE_TABLE[SINE_ENTRIES-1]
+                                        : SINE_TABLE[{1'b0, index_r[QUARTER_W-1:0]}];
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin

@@ -7,7 +7,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[4]
-SEEDS = [1, 2, 3, 4]
+SEEDS = [1, 2, 3, 4, 5, 6, 7, 8]
 DESIGN = ["ty_lhr_range"]
 TIMEOUT_S = 600
 

@@ -7,6 +7,7 @@ module tb_lhr_range;
   localparam int unsigned RUN_LIMIT = 3_000_000;
   localparam int unsigned STALL_LIMIT = 20_000;
   localparam int unsigned MAX_ERRORS = 50;
+  localparam int unsigned RECORD_LATENCY_MAX = 32;
   localparam longint FILT_MAX = (longint'(1) << FILT_W) - 1;
   localparam longint RANGE_TOP = (longint'(1) << RANGE_W) - 1;
   localparam real PI = 3.14159265358979323846;
@@ -102,7 +103,9 @@ module tb_lhr_range;
   int          first_take           [int unsigned];
   int          last_take            [int unsigned];
   int unsigned takes                [int unsigned];
-  int unsigned close_cycle = 0;
+  int          end_take             [int unsigned];
+  int          record_cycle         [int unsigned];
+  bit          closing = 1'b0;
   int unsigned rate_columns = 0;
   longint      sin_ref              [SINE_ENTRIES];
 
@@ -573,6 +576,7 @@ module tb_lhr_range;
   endtask
 
   task automatic clear_all();
+    closing = 1'b0;
     pending.delete();
     exp_col.delete();
     for (int lane = 0; lane < LANES; lane++) begin
@@ -598,6 +602,8 @@ module tb_lhr_range;
         return;
       end
       expected = exp_col.pop_front();
+      record_cycle[expected.column] = cycle;
+      closing = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (exp_lane[lane].size() != 0 && exp_lane[lane][0].column == expected.column)
           fail($sformatf("column record ahead of a point of lane %0d", lane));
@@ -719,16 +725,16 @@ module tb_lhr_range;
             last_take[column] = cycle;
             takes[column] = takes.exists(column) ? takes[column] + 1 : 1;
           end else if (lane == 0) begin
-            close_cycle = cycle;
+            end_take[column] = cycle;
+            closing = 1'b1;
           end
           void'(lane_q[lane].pop_front());
           void'(lane_col_q[lane].pop_front());
         end
       end
 
-      // One return a cycle while every lane offers returns
-      if (taken == '0 && check_rate && ret_valid != '0 && (ret_valid & ~marks) != '0
-          && !halted && rec_ready && cycle > close_cycle + 40) begin
+      // One return a cycle while a lane offers one, except while a column record is on its way
+      if (taken == '0 && check_rate && (ret_valid & ~marks) != '0 && !closing) begin
         fail("no return taken while a lane offers one");
       end
       if (meta_valid && meta_ready) begin
@@ -823,6 +829,20 @@ module tb_lhr_range;
 
   // Check the rate: within a column one return a cycle from first to last
   task automatic check_column_rates(int unsigned first, int unsigned last);
+    int latency;
+    int gap;
+    latency = 0;
+    gap = 0;
+    for (int unsigned column = first; column < last; column++) begin
+      if (record_cycle[column] - end_take[column] > latency)
+        latency = record_cycle[column] - end_take[column];
+      if (column + 1 < last && first_take[column+1] - end_take[column] > gap)
+        gap = first_take[column+1] - end_take[column];
+    end
+    $display("tb_lhr_range: column record %0d cycles after its end marks, next column %0d cycles",
+             latency, gap);
+    if (latency > RECORD_LATENCY_MAX)
+      fail($sformatf("column record later than %0d cycles", RECORD_LATENCY_MAX));
     for (int unsigned column = first; column < last; column++) begin
       if (!takes.exists(column)) continue;
       if (last_take[column] - first_take[column] + 1 != takes[column])
