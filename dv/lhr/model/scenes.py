@@ -18,9 +18,8 @@ AZ_STAGGER = [2 * (c % 4) for c in range(lm.CHANNELS)]
 RANGE_OFFSETS = [40 * ((5 * c) % 7) - 120 for c in range(lm.CHANNELS)]
 WEIGHT_MAX = 8
 NOISE_SIGMAS = 6.0
-FLOOR_WEIGHTS = 4
+FLOOR_WEIGHTS = 8
 EDGE_BINS = 8
-MIN_PHOTONS = 200
 
 
 @dataclass
