@@ -117,6 +117,32 @@ class HistogramTests(Group):
         self.assertEqual(saturated, (1 << 2) | (1 << 7))
         self.assertEqual((totals[2], totals[7]), (1024, 1100))
 
+    def test_event_by_event(self):
+        # Apply the gate and the saturating increment one event at a time, as the text reads
+        rng = np.random.default_rng(5)
+        cfg = lm.Config(gate_start=300, bin_shift=3, chan_enable=0x7FFE)
+        events = [(int(c), int(k)) for c, k in zip(rng.integers(0, 16, 30000),
+                                                    rng.integers(0, 16384, 30000))]
+        events += [(5, 300 + 8 * 17 + 3)] * 1500 + [(6, 299)] * 10
+        counts = np.zeros((16, 1024), dtype=np.int64)
+        totals = [0] * 16
+        saturated = taken = 0
+        for channel, code in events:
+            diff = code - 300
+            if not (0x7FFE >> channel) & 1 or diff < 0 or diff >> 3 > 1023:
+                continue
+            taken += 1
+            totals[channel] += 1
+            if counts[channel, diff >> 3] == 1023:
+                saturated |= 1 << channel
+            else:
+                counts[channel, diff >> 3] += 1
+        hist, model_totals, model_saturated, model_taken, gated = lm.histogram(cfg, events)
+        self.assertTrue(np.array_equal(hist, counts))
+        self.assertEqual(list(model_totals), totals)
+        self.assertEqual((model_saturated, model_taken, gated), (saturated, taken, len(events) - taken))
+        self.assertEqual(saturated, 1 << 5)
+
     def test_total_saturates(self):
         cfg = lm.Config()
         events = [(3, k % 1024) for k in range((1 << 20) + 5)]
