@@ -86,6 +86,7 @@ module ty_lhr_hist
         .i_accum_buf  (i_accum_buf),
         .o_accum_idle (lane_idle[l]),
         .o_sat        (lane_sat[l]),
+        .i_clear_start(i_clear_start),
         .i_clear_write(clear_active_r),
         .i_clear_addr (clear_addr_r),
         .i_pass_start (i_pass_start),

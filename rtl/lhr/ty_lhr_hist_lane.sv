@@ -17,6 +17,7 @@ module ty_lhr_hist_lane
     output logic [BUFFERS-1:0]                    o_accum_idle,
     output logic [BUFFERS-1:0][LANE_CHANNELS-1:0] o_sat,
 
+    input logic                   i_clear_start,
     input logic                   i_clear_write,
     input logic [HIST_ADDR_W-1:0] i_clear_addr,
 
@@ -100,9 +101,10 @@ module ty_lhr_hist_lane
   logic  [    BUFFERS-1:0]                    zero_write;
   logic  [    BUFFERS-1:0]                    pass_owns;
 
-  // Register the increment
+  // Register the increment. The clear start drops every increment still in flight, which can
+  // only be left over from before a stop, so that none lands behind the clear.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear_start) begin
       a_valid_r  <= 1'b0;
       b_valid_r  <= 1'b0;
       c_valid_r  <= 1'b0;
@@ -153,7 +155,7 @@ module ty_lhr_hist_lane
 
   // Track increments of each buffer still in the pipeline
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear_start) begin
       idle_r <= '1;
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
@@ -297,7 +299,7 @@ module ty_lhr_hist_lane
   end
   a_no_inc_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear_write |-> !a_valid_r && !b_valid_r && !c_valid_r);
+    i_clear_write |-> !i_inc_valid && !a_valid_r && !b_valid_r && !c_valid_r);
   a_pass_not_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pass_start |-> !pass_active_r && !zero_valid_r);
