@@ -514,6 +514,23 @@ module tb_ty_lhr_hist;
     pass_buffer_now(1);
   endtask
 
+  // Clear with the increments of a stopped column still in flight
+  task automatic clear_in_flight();
+    int lane_bin[LANES];
+    bit valid[LANES];
+    open_buffer(0);
+    for (int k = 0; k < 40; k++) begin
+      for (int l = 0; l < LANES; l++) begin
+        valid[l] = 1'b1;
+        lane_bin[l] = k % (3 * WORD_BINS);
+      end
+      drive(0, lane_bin, valid);
+    end
+    run_clear();
+    pass_buffer_now(0);
+    pass_buffer_now(1);
+  endtask
+
   // Reset in mid-column and mid-pass
   task automatic reset_mid_traffic();
     int lane_bin[LANES];
@@ -594,6 +611,9 @@ module tb_ty_lhr_hist;
     ready_mode = READY_RANDOM;
     ready_pct  = 30;
     abort_pass();
+
+    $display("tb_ty_lhr_hist: clear pass with increments in flight");
+    clear_in_flight();
 
     $display("tb_ty_lhr_hist: reset in mid-column and mid-pass");
     reset_mid_traffic();
