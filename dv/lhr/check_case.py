@@ -420,8 +420,8 @@ class Checker:
 
     def check_races(self, run):
         # Counter latency: the first read distance that sees the four events
-        reads = [r for r in self.races[run] if r["tag"] != "clear"]
-        clears = [r for r in self.races[run] if r["tag"] == "clear"]
+        reads = [r for r in self.races[run] if r["tag"].startswith("lost_")]
+        clears = [r for r in self.races[run] if r["tag"].startswith("clear_")]
         logged = self.logged[run]
         if not reads or not clears:
             self.error(f"run {run}: race accesses missing")
@@ -449,8 +449,9 @@ class Checker:
         # too must leave 0; one written earlier is cleared, one written later stays.
         for race in clears:
             distance = race["access"] - race["beat"]
-            value = logged.get(f"after_clear_{distance}")
+            value = logged.get(f"after_{race['tag']}")
             if value is None:
+                self.error(f"run {run}: no read of EVT_LOST after {race['tag']}")
                 continue
             want = 0 if distance >= seen - 1 else 4
             if value != want:

@@ -4,6 +4,7 @@
 import argparse
 import json
 import math
+import re
 import sys
 from pathlib import Path
 
@@ -18,6 +19,8 @@ REG = {
     "NUM_RETURNS": 0x02C, "WEIGHT_LO": 0x030, "WEIGHT_HI": 0x034, "THR_K": 0x038,
     "THR_FLOOR": 0x03C, "RANGE_SCALE": 0x040, "OUT_SHIFT": 0x044, "RING_BASE_LO": 0x050,
     "RING_BASE_HI": 0x054, "RING_SIZE": 0x058, "RING_WR": 0x05C, "RING_RD": 0x060,
+    "EVT_TAKEN": 0x080, "EVT_GATED": 0x084, "EVT_LOST": 0x088, "SHOTS": 0x08C, "COLUMNS": 0x090,
+    "DROPPED": 0x094, "POINTS": 0x098, "SAT_CHANNELS": 0x09C, "RING_WAIT": 0x0A0,
 }
 BLOCK_ID = 0x4C480100
 PROCESS_CYCLES = 4160
@@ -426,19 +429,38 @@ def reset_checks():
 
 
 def expand(lines, cfg):
-    """Replace {NAME} register names and {cfg.field} values in script lines."""
-    out = []
+    """Fill in script placeholders.
+
+    {NAME} is a register offset, {cfg.field} a configuration value, {reg:0x24} the value the
+    configuration writes to that offset, {events:BIN} a beat of four events on BIN of channel
+    0 of every lane, and {column:AZ} a COLUMN beat's data. @reset_checks expands to the reads
+    that follow a reset.
+    """
     values = {f"cfg.{k}": v for k, v in config_to_json(cfg).items() if isinstance(v, int)}
+    programmed = dict(cfg.register_writes())
+
+    def replace(match):
+        key = match.group(1)
+        if key in REG:
+            return fmt(REG[key])
+        if key in values:
+            return fmt(values[key])
+        if key.startswith("reg:"):
+            name = key[4:]
+            return fmt(programmed[REG[name] if name in REG else int(name, 0)])
+        if key.startswith("events:"):
+            code = cfg.gate_start + (int(key[7:]) << cfg.bin_shift)
+            return f"{lm.pack_events([(1, 0, code)] * lm.LANES):x}"
+        if key.startswith("column:"):
+            return f"{int(key[7:]) & 0xFFF:x}"
+        raise ValueError(f"unknown placeholder {{{key}}}")
+
+    out = []
     for line in lines:
-        text = line
-        for name, addr in REG.items():
-            text = text.replace("{" + name + "}", fmt(addr))
-        for name, value in values.items():
-            text = text.replace("{" + name + "}", fmt(value))
-        if "@reset_checks" == text.strip():
+        if line.strip() == "@reset_checks":
             out += reset_checks()
         else:
-            out.append(text)
+            out.append(re.sub(r"\{([^{}]+)\}", replace, line))
     return out
 
 

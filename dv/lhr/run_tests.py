@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import os
 import re
 import shutil
@@ -118,6 +119,14 @@ def run_step(command, log_path, timeout):
 
 
 def run_test(test, timeout):
+    # Another run of the same test, from another shell, waits for this one
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{test.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return run_locked(test, timeout)
+
+
+def run_locked(test, timeout):
     start = time.monotonic()
     out_dir = BUILD / test.name
     rel_dir = out_dir.relative_to(ROOT)
@@ -179,11 +188,19 @@ def main():
     parser.add_argument("--list", default=str(TEST_LIST), help="test list")
     parser.add_argument("--timeout", type=int, default=1200,
                         help="wall-clock limit of each step in seconds")
+    parser.add_argument("--build", default=None,
+                        help="folder of the test folders (default build/lhr_tests)")
     parser.add_argument("--x-start", action="store_true",
                         help="start the design from unknown values, not from random ones")
     args = parser.parse_args()
-    global random_start
+    global random_start, BUILD
     random_start = not args.x_start
+    if args.build:
+        BUILD = Path(args.build).resolve()
+    if ROOT not in BUILD.parents:
+        print(f"the build folder must lie inside {ROOT}")
+        print("0 passed, 1 failed")
+        return 1
 
     list_path = Path(args.list)
     if not list_path.is_file():

@@ -834,7 +834,7 @@ module tb_lhr_host #(
             fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
           end
         end
-        "race_clear": race(num(words[1]), 1'b1, REG_CTRL, "clear");
+        "race_clear": race(num(words[1]), 1'b1, REG_CTRL, $sformatf("clear_%0d", num(words[1])));
         "race_read": race(num(words[1]), 1'b0, num(words[2]), words[3]);
         "end": begin
           log_line($sformatf("HOST script done at cycle %0d", cycle));
