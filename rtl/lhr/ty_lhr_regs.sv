@@ -181,7 +181,7 @@ module ty_lhr_regs
   // pulse added so that no cycle between ENABLE and the clear pass reads idle
   assign busy = i_busy || i_clearing || i_wr_stat.busy || start_r;
 
-  // Take AW and W in either order; a read waits while a write is open
+  // Take AW and W in either order, and hold off a read while a write is open
   assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r && !rvalid_r;
   assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r && !rvalid_r;
   assign o_s_axil_arready = i_rst_n && !aw_held_r && !w_held_r && !bvalid_r && !rvalid_r &&

@@ -209,9 +209,9 @@ module ty_lhr_wr
 
   assign burst_column = |(col_from_issue & burst_mask);
 
-  // Issue when a burst's worth waits or a column record waits
-  // The read index and the room are registered, so a burst waits two cycles after the
-  // read index moves to take its size from the index as it stands
+  // Issue when a burst's worth or a column record waits. The read index and the room
+  // are registered, so a burst waits until the read index has been still for two
+  // cycles, and its size then follows RING_RD as it stands.
   assign issue = !aw_valid_r && !drop_r && !frozen_r && !i_halted && !i_start && !i_stop &&
                  (i_rd_index == rd_index_r) && (rd_index_r == rd_seen_r) &&
                  (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) && (burst_n != '0) &&
