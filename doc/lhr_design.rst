@@ -374,7 +374,10 @@ cycle.
 
 The clear pass writes zero to one word of all eight buffers a cycle and
 takes 1,024 cycles. Ingest starts it in the cycle after reset and after each
-start, and no increment or process pass runs meanwhile.
+start, and no increment or process pass runs meanwhile. A stop followed
+quickly by a start can leave increments of the discarded column in the
+pipeline, so ``clear_start`` empties the pipeline to keep them from landing
+behind the clear.
 
 Hand-over
 ~~~~~~~~~
@@ -403,10 +406,12 @@ increments on a few words, saturation with exactly 1,023 events and with
 more, hand-over with the first and last increments of each column on the
 first words of each lane, random and heavy backpressure on the words, columns
 of 4,160 cycles with the peak lanes taking one word every four cycles, a pass
-abort and a reset mid-pass. ``tb_ty_lhr_ingest`` drives the event port of
-ingest and the histogram together against a reference of the column flow
-and checks every column's metadata and words, the counter increments, and
-that columns of 4,160 cycles or more never drop. It covers disabled
+abort, a clear pass with increments in flight and a reset mid-pass.
+
+``tb_ty_lhr_ingest`` drives the event port of ingest and the histogram
+together against a reference of the column flow, and checks every column's
+metadata and words, the counter increments, and that columns of 4,160 cycles
+or more never drop. It covers disabled
 channels, both gate edges, reserved beats, runs of short columns that drop,
 halt, stop mid-column and mid-pass, and reset mid-column with a beat in the
 first cycle after it. Neither testbench reaches the saturation of a 20-bit
@@ -428,9 +433,9 @@ in these runs.
      - Worst slack
      - Worst path
    * - ``ty_lhr_hist``
-     - 683 ps
+     - 744 ps
      - ``pass_abort`` to ``word_valid``, port to port. The worst internal
-       path (780 ps) runs from the forward select to the RAM write data
+       path (878 ps) runs from the forward select to the RAM write data
    * - ``ty_lhr_ingest``
      - 162 ps
      - ``GATE_START`` through the gate, the taken flag and a channel total
