@@ -19,6 +19,7 @@ UNITS = [
     ("lhr_hist_s2", "dv/lhr/unit/hist/tb_ty_lhr_hist.f", "tb_ty_lhr_hist", 2, []),
     ("lhr_ingest", "dv/lhr/unit/hist/tb_ty_lhr_ingest.f", "tb_ty_lhr_ingest", 1, []),
     ("lhr_ingest_s2", "dv/lhr/unit/hist/tb_ty_lhr_ingest.f", "tb_ty_lhr_ingest", 2, []),
+    ("lhr_ingest_s3", "dv/lhr/unit/hist/tb_ty_lhr_ingest.f", "tb_ty_lhr_ingest", 3, []),
 ]
 
 # Design modules of each testbench, whose flops and memories start from random values
