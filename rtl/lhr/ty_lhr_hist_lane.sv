@@ -246,16 +246,17 @@ module ty_lhr_hist_lane
   // Offer nothing in the cycle of an abort, which the peak lanes see too
   assign o_word_valid = fifo_valid && !i_pass_abort;
 
-  // Route each buffer's ports to the increment pipeline, the pass or the clear
+  // Route each buffer's ports to the increment pipeline, the pass or the clear, and leave the
+  // RAMs alone in reset
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       pass_owns[b]  = pass_buf_r == buf_t'(b);
       inc_read[b]   = a_valid_r && a_buf_r == buf_t'(b) && !read_hazard;
       inc_write[b]  = c_valid_r && c_buf_r == buf_t'(b);
       zero_write[b] = zero_valid_r && pass_owns[b];
-      ram_re[b]     = inc_read[b] || (pass_read && pass_owns[b]);
+      ram_re[b]     = i_rst_n && (inc_read[b] || (pass_read && pass_owns[b]));
       ram_raddr[b]  = (pass_active_r && pass_owns[b]) ? pass_addr_r : a_addr_r;
-      ram_we[b]     = inc_write[b] || zero_write[b] || i_clear_write;
+      ram_we[b]     = i_rst_n && (inc_write[b] || zero_write[b] || i_clear_write);
       ram_waddr[b]  = i_clear_write ? i_clear_addr : zero_write[b] ? zero_addr_r : c_addr_r;
       ram_wdata[b]  = (i_clear_write || zero_write[b]) ? '0 : c_wdata;
     end
