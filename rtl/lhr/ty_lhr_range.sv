@@ -59,6 +59,7 @@ module ty_lhr_range
   logic        [        CHANNELS-1:0][        TRIG_W-1:0] sin_el;
 
   // Front stages: the taken return, then p and q, then dividend and divisor
+  logic                                                   halted_r;
   logic                                                   advance;
   ret_t                                                   take_nxt;
   logic                                                   take_valid_r;
@@ -133,8 +134,15 @@ module ty_lhr_range
     end
   end
 
-  // The whole pipeline moves while the output has room, and holds while halted
-  assign advance = out_ready && !i_halted;
+  // The whole pipeline moves while the output has room, and holds from the cycle after a halt.
+  // The halt is registered for this enable, which drives every stage register, and stops takes
+  // at once, so the port's delay never meets the enable's fan-out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) halted_r <= 1'b0;
+    else halted_r <= i_halted;
+  end
+
+  assign advance = out_ready && !halted_r;
 
   // Split the lane heads into returns and end marks
   always_comb begin
@@ -156,7 +164,7 @@ module ty_lhr_range
 
   // Take nothing of the next column until the previous column record has left the pipeline,
   // because every stage reads the column's azimuth, totals and mask at the queue head.
-  assign can_take   = advance && meta_valid && !closing_r;
+  assign can_take   = advance && !i_halted && meta_valid && !closing_r;
   assign take_point = can_take && (eligible != '0);
   assign take_end   = can_take && all_end;
 
@@ -356,7 +364,7 @@ module ty_lhr_range
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_stop),
-      .i_valid(point_valid && !i_halted),
+      .i_valid(point_valid && !halted_r),
       .o_ready(out_ready),
       .i_data (rec_nxt),
       .o_valid(out_valid),

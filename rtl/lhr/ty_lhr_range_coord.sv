@@ -48,9 +48,10 @@ module ty_lhr_range_coord
   typedef logic signed [AZ_FULL_W-1:0] az_full_t;
 
   logic        [      STAGES-1:0] valid_r;
-  logic        [      SIDE_W-1:0] side_r     [STAGES];
+  logic        [      SIDE_W-1:0] side_r      [STAGES];
 
   // Stage 0: the channel's elevation and the azimuth code
+  logic        [ OUT_SHIFT_W-1:0] out_shift_r;
   logic        [     RANGE_W-1:0] range_r;
   logic signed [      TRIG_W-1:0] cos_el_r;
   logic signed [      TRIG_W-1:0] sin_el_r;
@@ -65,8 +66,7 @@ module ty_lhr_range_coord
   // Stage 2: horizontal range, z and the azimuth's cos and sin
   el_full_t                       hz_full;
   el_full_t                       z_full;
-  logic signed [        HZ_W-1:0] hz_x_r;
-  logic signed [        HZ_W-1:0] hz_y_r;
+  logic signed [        HZ_W-1:0] hz_r;
   el_full_t                       z_full_r;
   logic signed [      TRIG_W-1:0] cos_az;
   logic signed [      TRIG_W-1:0] sin_az;
@@ -129,6 +129,11 @@ module ty_lhr_range_coord
     end
   end
 
+  // Copy the shift in every cycle, which holds while the engine runs
+  always_ff @(posedge i_clk) begin
+    out_shift_r <= i_out_shift;
+  end
+
   // Select the channel's elevation and add its azimuth offset
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
@@ -170,24 +175,22 @@ module ty_lhr_range_coord
   assign hz_full = el_full_t'(hz_lo_r) + (el_full_t'(hz_hi_r) <<< RANGE_LO_W);
   assign z_full  = el_full_t'(z_lo_r) + (el_full_t'(z_hi_r) <<< RANGE_LO_W);
 
-  // Keep a copy of hz for each axis, because one register driving all four products is too slow
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      hz_x_r   <= HZ_W'(hz_full >>> TRIG_FRAC);
-      hz_y_r   <= HZ_W'(hz_full >>> TRIG_FRAC);
+      hz_r     <= HZ_W'(hz_full >>> TRIG_FRAC);
       z_full_r <= z_full;
     end
   end
 
   // Multiply each part of hz by cos and sin of the azimuth, and finish z
-  assign {z_clip_nxt, z_nxt} = shift_saturate(az_full_t'(z_full_r), i_out_shift);
+  assign {z_clip_nxt, z_nxt} = shift_saturate(az_full_t'(z_full_r), out_shift_r);
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      x_lo_r    <= $signed({1'b0, hz_x_r[HZ_LO_W-1:0]}) * cos_az;
-      x_hi_r    <= $signed(hz_x_r[HZ_W-1:HZ_LO_W]) * cos_az;
-      y_lo_r    <= $signed({1'b0, hz_y_r[HZ_LO_W-1:0]}) * sin_az;
-      y_hi_r    <= $signed(hz_y_r[HZ_W-1:HZ_LO_W]) * sin_az;
+      x_lo_r    <= $signed({1'b0, hz_r[HZ_LO_W-1:0]}) * cos_az;
+      x_hi_r    <= $signed(hz_r[HZ_W-1:HZ_LO_W]) * cos_az;
+      y_lo_r    <= $signed({1'b0, hz_r[HZ_LO_W-1:0]}) * sin_az;
+      y_hi_r    <= $signed(hz_r[HZ_W-1:HZ_LO_W]) * sin_az;
       z3_r      <= z_nxt;
       z_clip3_r <= z_clip_nxt;
     end
@@ -204,8 +207,8 @@ module ty_lhr_range_coord
   end
 
   // Shift and saturate x and y
-  assign {x_clip_nxt, x_nxt} = shift_saturate(x_full_r, i_out_shift);
-  assign {y_clip_nxt, y_nxt} = shift_saturate(y_full_r, i_out_shift);
+  assign {x_clip_nxt, x_nxt} = shift_saturate(x_full_r, out_shift_r);
+  assign {y_clip_nxt, y_nxt} = shift_saturate(y_full_r, out_shift_r);
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin

@@ -41,10 +41,12 @@ module ty_lhr_range_tof
   localparam int unsigned DIFF_W = SCALED_W + 2;
 
   logic        [             STAGES-1:0] valid_r;
-  logic        [             SIDE_W-1:0] side_r    [STAGES];
-  logic        [          CHANNEL_W-1:0] channel_r [     3];
+  logic        [             SIDE_W-1:0] side_r       [STAGES];
+  logic        [          CHANNEL_W-1:0] channel_r    [     3];
 
   // Stage 1: time of flight
+  logic        [              TDC_W-1:0] gate_start_r;
+  logic        [        BIN_SHIFT_W-1:0] bin_shift_r;
   logic        [         BIN_FRAC_W-1:0] bin_frac;
   logic        [              TOF_W-1:0] tof_nxt;
   logic        [              TOF_W-1:0] tof_r;
@@ -97,19 +99,22 @@ module ty_lhr_range_tof
     end
   end
 
+  // Copy the configuration in every cycle. It holds while the engine runs, and the copies keep
+  // the port delay out of the adders and multipliers.
+  always_ff @(posedge i_clk) begin
+    gate_start_r <= i_gate_start;
+    bin_shift_r  <= i_bin_shift;
+    scale_r      <= i_range_scale;
+  end
+
   // Compute t = (GATE_START << 6) + ((64 b + u) << BIN_SHIFT)
   assign bin_frac = (BIN_FRAC_W'(i_bin) << SUBBIN_FRAC) + BIN_FRAC_W'(i_subbin);
-  assign tof_nxt  = (TOF_W'(i_gate_start) << SUBBIN_FRAC) + (TOF_W'(bin_frac) << i_bin_shift);
+  assign tof_nxt  = (TOF_W'(gate_start_r) << SUBBIN_FRAC) + (TOF_W'(bin_frac) << bin_shift_r);
 
   always_ff @(posedge i_clk) begin
     if (i_advance) tof_r <= tof_nxt;
   end
 
-  // Copy the scale in every cycle, which holds while the engine runs, so the port delay stays
-  // out of the multipliers
-  always_ff @(posedge i_clk) begin
-    scale_r <= i_range_scale;
-  end
 
   // Multiply the halves
   always_ff @(posedge i_clk) begin
