@@ -433,9 +433,9 @@ in these runs.
      - Worst slack
      - Worst path
    * - ``ty_lhr_hist``
-     - 744 ps
+     - 684 ps
      - ``pass_abort`` to ``word_valid``, port to port. The worst internal
-       path (878 ps) runs from the forward select to the RAM write data
+       path (769 ps) runs from the forward select to the RAM write data
    * - ``ty_lhr_ingest``
      - 162 ps
      - ``GATE_START`` through the gate, the taken flag and a channel total
