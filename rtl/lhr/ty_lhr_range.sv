@@ -134,9 +134,9 @@ module ty_lhr_range
     end
   end
 
-  // The whole pipeline moves while the output has room, and holds from the cycle after a halt.
-  // The halt is registered for this enable, which drives every stage register, and stops takes
-  // at once, so the port's delay never meets the enable's fan-out.
+  // Move the pipeline while the output has room. The halt reaches this enable, which drives every
+  // stage register, through a register to keep its port delay off that fan-out. Takes stop at
+  // once, and the stages hold from the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) halted_r <= 1'b0;
     else halted_r <= i_halted;
