@@ -10,7 +10,7 @@ module tb_ty_lhr_peak;
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
 
-  always #1 i_clk = !i_clk;
+  always #5 i_clk = !i_clk;
 
   logic [TAPS-1:0][WEIGHT_W-1:0] weight = '0;
   logic [THR_K_W-1:0] thr_k = '0;
@@ -74,6 +74,12 @@ module tb_ty_lhr_peak;
   endtask
 
   always @(posedge i_clk) cycle <= cycle + 1;
+
+  // Move just past a rising edge, where driving the inputs races nothing
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(posedge i_clk);
+    #1;
+  endtask
 
   // ---------------------------------------------------------------- reference
   typedef int unsigned hist_t[LANE_CHANNELS][BINS];
@@ -273,33 +279,42 @@ module tb_ty_lhr_peak;
 
   // ---------------------------------------------------------------- pass driver
   bit force_totals = 1'b0;
+  bit abort_pass = 1'b0;
+  logic [TAPS*WEIGHT_W+THR_K_W+THR_FLOOR_W+2:0] last_config = '0;
   int unsigned forced_totals[LANE_CHANNELS];
   int unsigned pass_first_valid;
   int unsigned pass_last_take;
+  int unsigned pass_meta_offer;
   int unsigned pass_meta_take;
   int unsigned pass_first_take;
 
-  // Offer the totals, then stream the words with random gaps
+  // Offer the totals, then stream the words with random gaps. Handshakes are sampled at
+  // the falling edge, where the DUT's outputs are settled in every simulator.
   task automatic drive_pass(input int unsigned totals[LANE_CHANNELS], input int unsigned words);
     for (int channel = 0; channel < LANE_CHANNELS; channel++)
-      total[channel] <= TOTAL_W'(totals[channel]);
-    meta_valid <= 1'b1;
-    do @(posedge i_clk); while (!(meta_valid && meta_ready));
+      total[channel] = TOTAL_W'(totals[channel]);
+    meta_valid = 1'b1;
+    @(negedge i_clk);
+    pass_meta_offer = cycle;
+    while (!meta_ready && !abort_pass) @(negedge i_clk);
     pass_meta_take = cycle;
-    meta_valid <= 1'b0;
-    for (int address = 0; address < int'(words); address++) begin
+    step(1);
+    meta_valid = 1'b0;
+    for (int address = 0; address < int'(words) && !abort_pass; address++) begin
       logic [HIST_WORD_W-1:0] data;
       for (int slot = 0; slot < WORD_BINS; slot++) begin
         data[COUNT_W*slot+:COUNT_W] = COUNT_W'(hist[address/256][(address%256)*WORD_BINS+slot]);
       end
-      while (!chance(word_pct)) @(posedge i_clk);
-      word_valid <= 1'b1;
-      word <= data;
-      if (address == 0) pass_first_valid = cycle + 1;
-      do @(posedge i_clk); while (!(word_valid && word_ready));
+      while (!chance(word_pct)) step(1);
+      word_valid = 1'b1;
+      word = data;
+      @(negedge i_clk);
+      if (address == 0) pass_first_valid = cycle;
+      while (!word_ready && !abort_pass) @(negedge i_clk);
       if (address == 0) pass_first_take = cycle;
       pass_last_take = cycle;
-      word_valid <= 1'b0;
+      step(1);
+      word_valid = 1'b0;
     end
   endtask
 
@@ -308,6 +323,11 @@ module tb_ty_lhr_peak;
                           int min_peaks = 0, int max_peaks = -1);
     int unsigned totals[LANE_CHANNELS];
     int unsigned peaks;
+    // Give a new configuration time to reach the lane's copies, as ENABLE does
+    if ({weight, thr_k, thr_floor, num_returns} != last_config) begin
+      last_config = {weight, thr_k, thr_floor, num_returns};
+      step(4);
+    end
     hist_totals(totals);
     if (force_totals) totals = forced_totals;
     if (random_totals && $urandom % 4 == 0) begin
@@ -320,6 +340,7 @@ module tb_ty_lhr_peak;
       fail($sformatf("%s: the reference finds %0d peaks", name, peaks));
     end
     drive_pass(totals, HIST_WORDS);
+    if (abort_pass) return;
     begin
       int unsigned span;
       int unsigned first;
@@ -342,13 +363,13 @@ module tb_ty_lhr_peak;
   task automatic wait_quiet(string name);
     int unsigned waited = 0;
     while ((expect_q.size() != 0 || busy) && waited < 200000) begin
-      @(posedge i_clk);
+      step(1);
       waited++;
     end
     checks++;
     if (expect_q.size() != 0) fail($sformatf("%s: %0d returns missing", name, expect_q.size()));
     if (busy) fail($sformatf("%s: lane still busy", name));
-    repeat (3) @(posedge i_clk);
+    step(3);
   endtask
 
   // ---------------------------------------------------------------- directed histograms
@@ -395,9 +416,9 @@ module tb_ty_lhr_peak;
     int unsigned random_passes;
     if (!$value$plusargs("passes=%d", random_passes)) random_passes = 12;
     matched_config();
-    repeat (4) @(posedge i_clk);
-    i_rst_n <= 1'b1;
-    @(posedge i_clk);
+    step(4);
+    i_rst_n = 1'b1;
+    step(1);
 
     // Budget at full rate
     $display("tb_ty_lhr_peak: full-rate passes");
@@ -500,7 +521,7 @@ module tb_ty_lhr_peak;
       fork
         run_pass("returns blocked");
         begin
-          repeat (5000) @(posedge i_clk);
+          step(5000);
           ret_blocked = 1'b0;
         end
       join
@@ -517,10 +538,10 @@ module tb_ty_lhr_peak;
     fork
       run_pass("halted in mid-pass");
       begin
-        repeat (1500) @(posedge i_clk);
-        halted <= 1'b1;
-        repeat (300) @(posedge i_clk);
-        halted <= 1'b0;
+        step(1500);
+        halted = 1'b1;
+        step(300);
+        halted = 1'b0;
       end
     join
     wait_quiet("halt");
@@ -529,28 +550,26 @@ module tb_ty_lhr_peak;
     $display("tb_ty_lhr_peak: stop");
     scene_hist(3);
     fork
-      begin : stopped_pass
-        run_pass("stopped");
-      end
+      run_pass("stopped");
       begin
-        repeat (2100) @(posedge i_clk);
-        stop <= 1'b1;
-        @(posedge i_clk);
-        stop <= 1'b0;
-        disable stopped_pass;
+        step(2100);
+        stop = 1'b1;
+        abort_pass = 1'b1;
+        step(1);
+        stop = 1'b0;
       end
     join
-    meta_valid <= 1'b0;
-    word_valid <= 1'b0;
-    @(posedge i_clk);
+    abort_pass = 1'b0;
+    step(1);
     expect_q.delete();
-    @(posedge i_clk);
+    @(negedge i_clk);
     checks++;
     if (busy || ret_valid) fail("lane not idle after stop");
     repeat (QUIET_LIMIT) begin
-      @(posedge i_clk);
+      @(negedge i_clk);
       if (ret_valid) fail("return after stop");
     end
+    step(1);
     scene_hist(1);
     run_pass("after stop", 1'b1);
     wait_quiet("after stop");
@@ -559,32 +578,27 @@ module tb_ty_lhr_peak;
     $display("tb_ty_lhr_peak: reset");
     scene_hist(2);
     fork
-      begin : reset_pass
-        run_pass("reset");
-      end
+      run_pass("reset");
       begin
-        repeat (3000) @(posedge i_clk);
-        i_rst_n <= 1'b0;
-        disable reset_pass;
+        step(3000);
+        i_rst_n = 1'b0;
+        abort_pass = 1'b1;
       end
     join
-    meta_valid <= 1'b0;
-    word_valid <= 1'b0;
-    @(posedge i_clk);
+    abort_pass = 1'b0;
+    step(1);
     expect_q.delete();
-    repeat (2) @(posedge i_clk);
+    step(1);
+    @(negedge i_clk);
     checks++;
     if (busy || ret_valid || meta_ready || word_ready) fail("lane not quiet in reset");
+    step(1);
     scene_hist(1);
-    i_rst_n <= 1'b1;
-    begin
-      int unsigned released;
-      released = cycle + 1;
-      run_pass("first cycle after reset", 1'b1);
-      checks++;
-      if (pass_meta_take != released) begin
-        fail($sformatf("totals taken %0d cycles after reset", pass_meta_take - released));
-      end
+    i_rst_n = 1'b1;
+    run_pass("first cycle after reset", 1'b1);
+    checks++;
+    if (pass_meta_take != pass_meta_offer) begin
+      fail($sformatf("totals taken %0d cycles after reset", pass_meta_take - pass_meta_offer));
     end
     wait_quiet("after reset");
 
