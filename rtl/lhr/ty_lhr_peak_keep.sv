@@ -208,15 +208,11 @@ module ty_lhr_peak_keep
   assign o_busy = out_busy_r || (fifo_count != '0);
 
 `ifndef SYNTHESIS
-  a_keep_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    keep_valid_r[1] |-> keep_valid_r[0] && (keep_r[0].f_peak >= keep_r[1].f_peak));
-  a_keep_sorted_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    keep_valid_r[3] |-> keep_valid_r[2] && (keep_r[2].f_peak >= keep_r[3].f_peak));
-  a_keep_sorted_mid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    keep_valid_r[2] |-> keep_valid_r[1] && (keep_r[1].f_peak >= keep_r[2].f_peak));
+  for (genvar slot = 1; slot < RETURNS; slot++) begin : g_sorted
+    a_keep_sorted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_valid_r[slot] |-> keep_valid_r[slot-1] && (keep_r[slot-1].f_peak >= keep_r[slot].f_peak));
+  end
   a_handoff_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> !out_busy_r);
   a_push_one_pick :
