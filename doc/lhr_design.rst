@@ -440,6 +440,277 @@ in these runs.
      - 162 ps
      - ``GATE_START`` through the gate, the taken flag and a channel total
 
+Peak detection
+--------------
+
+``ty_lhr_peak`` finds the returns of one lane, and the top has one instance
+for each of the four lanes. It takes the lane's words of the process pass,
+filters each channel one bin a cycle, keeps the strongest peaks and hands
+them to ranging through a 4-entry ``ty_fifo``. The unit is split into four
+modules with their types in ``ty_lhr_peak_pkg``.
+
+.. list-table:: Modules of the peak unit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Work
+   * - ``ty_lhr_peak``
+     - Configuration copies, pass control, word buffer
+   * - ``ty_lhr_peak_thr``
+     - Threshold sequencer with the square root
+   * - ``ty_lhr_peak_filter``
+     - Delay line, products, sums and the candidate window
+   * - ``ty_lhr_peak_keep``
+     - Peak test, strongest-four list, out buffer, return FIFO
+
+.. list-table:: Ports of ``ty_lhr_peak``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Port
+     - Meaning
+   * - ``i_weight``, ``i_thr_k``, ``i_thr_floor``, ``i_num_returns``
+     - Configuration fields, copied into the lane's own flops every cycle
+   * - ``i_stop``
+     - Discards the pass, the thresholds, the kept returns and the FIFO. The
+       lane is idle in the next cycle
+   * - ``i_halted``
+     - Stalls the lane from the cycle after it rises
+   * - ``i_meta_valid``, ``o_meta_ready``, ``i_total``
+     - The four totals of the lane's channels. ``o_meta_ready`` depends only
+       on the lane's registers and the reset, so the top can AND every
+       unit's ready into ``i_meta_valid``
+   * - ``i_word_valid``, ``o_word_ready``, ``i_word``
+     - The 1,024 words of the pass in address order
+   * - ``o_ret_valid``, ``i_ret_ready``, ``o_ret``
+     - Returns, then one end mark a pass
+   * - ``o_busy``
+     - A pass is held, or returns wait in the out buffer or the FIFO
+
+Pass control
+~~~~~~~~~~~~
+
+An idle lane holds ``o_meta_ready`` high unless it is halted. The
+handshake takes the ambient a = total >> 4 of all four channels and starts
+the threshold sequencer. The lane holds one word and feeds its four bins to
+the filter in four cycles, and it takes the next word in the cycle in which
+the last bin of the held one enters. A word stream of one word every four
+cycles therefore keeps the filter busy in every cycle. A word is taken only
+once the threshold of its channel is ready, which stalls the first word of a
+pass for 16 cycles after the handshake. After the last bin of the pass the
+lane pushes four bubbles into the filter to bring out f[1024] of channel 3.
+The pass ends when that channel's last bin reaches the list stage, and
+``o_meta_ready`` rises in the next cycle, 15 cycles after the last word was
+taken.
+
+Thresholds
+~~~~~~~~~~
+
+``ty_lhr_peak_thr`` works through the four channels in turn, 15 cycles each,
+and keeps the four thresholds in flops until the next handshake. Channel 0's
+is ready 16 cycles after the handshake and channel 3's after 61, long before
+channel 1's first bin. Holding all four costs three more 23-bit registers
+than computing each channel's threshold while the previous one streams, and
+it needs no second set of totals, because every total arrives at the
+handshake anyway.
+
+.. list-table:: Steps of one channel's threshold
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - State
+     - Cycles
+     - Work
+   * - ``ST_SCALE``
+     - 1
+     - a x S[5:0] and a x S[10:6], two short multiplies
+   * - ``ST_FILTER``
+     - 1
+     - A = a x S[10:6] + ((a x S[5:0]) >> 6)
+   * - ``ST_ROOT``
+     - 11
+     - One bit of r a step, restoring, from the top two bits of the 22-bit
+       radicand
+   * - ``ST_NOISE``
+     - 1
+     - THR_K x r
+   * - ``ST_SUM``
+     - 1
+     - thr = A + ((THR_K x r) >> 4) + THR_FLOOR
+
+The split gives exactly (a x S) >> 6, because the high half, a x S[10:6] x
+64, is a whole multiple of 64 and passes the shift unchanged.
+
+Filter and candidates
+~~~~~~~~~~~~~~~~~~~~~
+
+The filter holds a 7-entry delay line of counts, each with a tag of valid,
+channel and bin. The line shifts only when a bin or a bubble enters, so a gap
+in the word stream leaves no hole in it. Entry 3 is the centre. Its f sums
+the taps whose bin, centre bin + i - 3, lies in 0 to 1,023, so the taps that
+hold the neighbouring channel or a bubble are masked by position alone.
+
+A channel edge needs two more values, f[-1] of the channel that starts and
+f[1024] of the one that ends. Each uses one side of the window only. f[-1]
+is the sum of taps 4 to 6 when entry 4 holds bin 0, and f[1024] the sum of
+taps 0 to 2 when entry 2 holds bin 1,023. The filter computes this edge sum
+beside the centre sum. The two cases never meet in one window, because bins
+of one pass are contiguous and a pass ends with four bubbles.
+
+Every window in which entry 2 holds bin b gives the candidate of b: f[b] is
+the previous window's centre, f[b+1] this window's centre (the edge sum when
+b is 1,023), and f[b-1] the centre two windows back (the edge sum two windows
+back when b is 0). The tail of one channel and the start of the next
+therefore overlap, and a channel edge costs no cycle.
+
+Strongest returns
+~~~~~~~~~~~~~~~~~
+
+The list stage keeps the four strongest peaks of the channel, sorted by f.
+A new peak goes behind every entry of equal or greater f, which gives the
+bin order among equal values because bins arrive in ascending order. The list
+always holds four, and ``NUM_RETURNS`` decides how many of them leave. At bin
+1,023 the list, with that bin's peak already inserted, moves to the out
+buffer and is cleared in the same cycle, so bin 0 of the next channel follows
+without a gap.
+
+The out buffer sends one return a cycle into the FIFO. It picks the entry
+whose count of smaller bins equals the number already sent, so returns leave
+in ascending bin order, and each carries its position in the list as its
+rank. After channel 3 it sends the end mark, a ``ret_t`` with ``end_mark``
+set and every other field zero. When a channel's last bin reaches the list
+stage while the out buffer still holds the previous channel's returns, the
+whole lane stalls, ``o_word_ready`` included, until the buffer is empty. A
+full FIFO therefore stalls the pass and never drops a return.
+
+Pipeline
+~~~~~~~~
+
+All stages from the line to the list advance on one enable, which is low
+while the lane is halted and while a channel's last bin waits for the out
+buffer. A bin entering the line reaches the list stage six cycles later.
+
+.. list-table:: Stages of a lane
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Stage
+     - Registers
+     - Work
+   * - Line
+     - ``count_r``, ``tag_r``
+     - Shift in a bin or a bubble
+   * - Products
+     - ``product_r``, ``mask_r``
+     - Seven 8 x 10 multiplies, the tap masks and the edge selects
+   * - Half sums
+     - ``low_sum_r``, ``high_sum_r``, ``edge_sum_r``
+     - Four and three masked products, and the edge sum of three
+   * - Filter
+     - ``centre_r``, ``edge_r``
+     - The 21-bit sum of the two halves
+   * - Window
+     - ``cand_r``
+     - f[b-1], f[b] and f[b+1] of the candidate
+   * - Test
+     - ``test_peak_r``, ``test_cand_r``
+     - Compares with both neighbours and with the channel's threshold
+   * - List
+     - ``keep_r``
+     - Insert, and hand over at bin 1,023
+   * - Out
+     - ``out_r``
+     - Send in bin order, then the end mark
+
+Stop and halt
+~~~~~~~~~~~~~
+
+``i_stop`` clears every valid bit, the pass, the thresholds, the list, the
+out buffer and the FIFO in one cycle. The delay line keeps its counts, which
+the position masks hide from the next pass. ``i_halted`` is registered
+before it reaches the enable, so the lane takes no word and pushes no return
+from the cycle after it rises. The FIFO keeps offering its head, and ranging
+stalls on its own.
+
+Pass time
+~~~~~~~~~
+
+The architecture allows 4,160 cycles from the histogram's first word to the
+last word taken. With words offered in every cycle and a FIFO with room, the
+lane needs the times below.
+
+.. list-table:: Pass time of one lane
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Interval
+     - Cycles
+   * - Handshake to the first word taken
+     - 16
+   * - First word taken to the last word taken
+     - 4,092
+   * - First word offered to the last word taken
+     - 4,108
+   * - Last word taken to ``o_meta_ready`` high
+     - 15
+
+The unit testbench measures 4,108 cycles on every pass it runs at full rate,
+with the first word offered in the cycle after the handshake, and fails a
+pass over 4,160 (``make test-lhr-unit``).
+
+Testbench
+~~~~~~~~~
+
+``tb_ty_lhr_peak`` in ``dv/lhr/unit/peak`` drives one lane against its own
+reference, written from the arithmetic of the specification: the filter
+over b = -1 to 1,024, the threshold with a square root taken in floating
+point and corrected to the integer root, the peak rule, the order by f and
+bin, and the end mark. Every return and end mark is compared field by field.
+The directed passes cover peaks at bins 0 and 1,023 (through the matched
+filter and through a one-tap filter), more peaks than ``NUM_RETURNS`` for R
+of 1 to 4 with equal peaks, plateaus, an empty channel, a threshold above
+every peak, saturated counts with the largest weights, the largest
+threshold, and spikes one below, at and one above each channel's threshold.
+Random passes mix Poisson ambient with Gaussian pulses (some at the edges),
+uniform counts and random weights, with random gaps in the words and random
+backpressure on the returns. The testbench also blocks the returns for 5,000
+cycles, halts the lane in mid-pass, stops it in mid-pass and resets it in
+mid-pass with the totals offered in the first cycle after reset. It checks
+the pass time above, no word or totals taken while halted, and a quiet lane
+in reset and after a stop.
+
+``python3 dv/lhr/unit/peak/run_peak.py`` runs it on four seeds from a random
+start state. The same testbench also builds and passes in Verilator
+(``verilator --binary --timing``), which was run by hand and is not part of
+``make test``. Line and branch coverage were not measured.
+
+The configuration copies reach the threshold sequencer two cycles after the
+configuration ports change. Configuration is static while ``ENABLE`` is set,
+and the testbench waits four cycles after each change.
+
+Timing
+~~~~~~
+
+``make synth UNIT=ty_lhr_peak SYNTH_F=rtl/lhr/ty_lhr_peak.f`` synthesizes
+one lane alone at the slow corner. Every port has an input or output delay
+of 900 ps in this run.
+
+.. list-table:: Slow corner, 2,604 ps period
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Worst slack
+     - Size
+     - Worst path
+   * - 571.6 ps
+     - 9,354 cells, 2,178 registers, 1,412.4 um2
+     - The edge sum of three 18-bit products behind its select
+
+The synthesis report's estimate of the layout (wires, clock tree and port
+buffers) leaves 527.7 ps. The ambient multiply is split in two because as
+one 16 x 11 multiply it left 169 ps.
+
 Ranging
 -------
 
