@@ -425,7 +425,13 @@ module tb_ty_lhr_peak;
     scene_hist(1);
     run_pass("scene at full rate", 1'b1);
     scene_hist(2);
-    run_pass("back-to-back scene", 1'b1);
+    begin
+      int unsigned last_take;
+      last_take = pass_last_take;
+      run_pass("back-to-back scene", 1'b1);
+      $display("tb_ty_lhr_peak: totals of the next pass taken %0d cycles after the last word",
+               pass_meta_take - last_take);
+    end
     wait_quiet("full rate");
 
     // Directed histograms
