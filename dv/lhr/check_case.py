@@ -168,6 +168,14 @@ class Checker:
                 return
         truncated = cut is not None
 
+        # No burst is issued once ENABLE is cleared or the block halts
+        if mode in ("stop", "error"):
+            for words in self.bursts:
+                if int(words[1]) == run and int(words[6]) > cut + (1 if mode == "error" else 0):
+                    self.error(f"run {run}: burst {words[2]} first presented in cycle {words[6]}, "
+                               f"after the engine stopped in cycle {cut}")
+                    break
+
         # Records in ring order, split at column records
         records = sorted(self.records.get(run, []))
         for position, (index, _, _) in enumerate(records):
@@ -196,16 +204,17 @@ class Checker:
         publish_worst = None
         for points, index, seen, rec in groups:
             fields = lm.decode_column(rec)
-            number = fields["number"]
             gap = fields["dropped"]
             reported.append(gap)
-            if number != next_number + gap:
-                self.error(f"run {run}: record {index}: column {number} reports {gap} dropped "
-                           f"before it, but column {next_number} was next")
-                return
-            if number >= len(columns):
-                self.error(f"run {run}: record {index}: column {number} delivered, but the beats "
-                           f"close only {len(columns)} columns")
+
+            # Numbers wrap at 2^16 and drop counts saturate, so find the column that fits both
+            number = next((n for n in range(next_number, len(columns))
+                           if n & 0xFFFF == fields["number"]
+                           and min(n - next_number, 0xFFFF) == gap), None)
+            if number is None:
+                self.error(f"run {run}: record {index}: column {fields['number']} reports {gap} "
+                           f"dropped before it, which fits no column closed from column "
+                           f"{next_number} on ({len(columns)} closed)")
                 return
             dropped.update(range(next_number, number))
             close_cycle = column_cycles[number + 1]
@@ -255,6 +264,8 @@ class Checker:
             if runs < checks["drop_reports"]:
                 self.error(f"run {run}: {runs} column records report drops, "
                            f"{checks['drop_reports']} wanted by the case")
+        if checks.get("drop_before_report"):
+            self.check_drop_order(run, groups, column_cycles)
         if checks.get("publish") and publish_worst is not None:
             limit = PROCESS_CYCLES + PUBLISH_CYCLES
             self.target("publication", f"{publish_worst[0]} cycles from COLUMN beat to the column "
@@ -282,6 +293,30 @@ class Checker:
             self.check_find_peaks(run, cfg, beats)
         if checks.get("race"):
             self.check_races(run)
+
+    def response_cycles(self, run):
+        """Cycle of the OKAY response that covered each record, in ring order."""
+        cycles = []
+        for words in self.bursts:
+            if words[0] == "B" and int(words[1]) == run and int(words[5]) == 0:
+                cycles += [int(words[8])] * (int(words[4]) // 2)
+        return cycles
+
+    def check_drop_order(self, run, groups, column_cycles):
+        # A later run of drops starts before the response of the burst that holds the record
+        # reporting the first run, so that record cannot have been published yet
+        responses = self.response_cycles(run)
+        reports = [(lm.decode_column(rec), index) for _, index, _, rec in groups
+                   if lm.decode_column(rec)["dropped"]]
+        for (first, index), (second, _) in zip(reports, reports[1:]):
+            start = second["number"] - second["dropped"]
+            if index < len(responses) and column_cycles[start] < responses[index]:
+                print(f"check: run {run}: drops from column {start} began in cycle "
+                      f"{column_cycles[start]}, before the response in cycle {responses[index]} "
+                      f"that published column {first['number']} reporting {first['dropped']} "
+                      f"drops", flush=True)
+                return
+        self.error(f"run {run}: no run of drops began before the previous run was reported")
 
     def compare_points(self, run, number, got, want, indices, complete):
         got_by = group_by_channel(got)
@@ -352,6 +387,10 @@ class Checker:
         irq = entry["checks"].get("irq_status", irq)
         if logged.get("IRQ_STATUS") != irq:
             self.error(f"run {run}: IRQ_STATUS reads {logged.get('IRQ_STATUS')}, expected {irq}")
+        level = int((logged.get("IRQ_STATUS", 0) & entry["irq_enable"]) != 0)
+        if logged.get("IRQ") != level:
+            self.error(f"run {run}: o_irq is {logged.get('IRQ')} with IRQ_STATUS "
+                       f"{logged.get('IRQ_STATUS')} and IRQ_ENABLE {entry['irq_enable']}")
         if logged.get("STATUS") != 0:
             self.error(f"run {run}: STATUS reads {logged.get('STATUS')} after the run, expected 0")
         published = len(self.records.get(run, []))

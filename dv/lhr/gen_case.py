@@ -140,12 +140,18 @@ def column_beats(rng, lanes, azimuth, shots=0, spread=0, reserved=0, period=None
     return beats
 
 
-def opener(rng, lost_events=0):
+def opener(rng, lost_events=0, lead=0):
     """Beats before the first COLUMN beat (their events are lost), then that beat."""
     beats = []
     for _ in range(lost_events):
         slots = [(1, int(rng.integers(0, 4)), int(rng.integers(0, 1 << 14))) for _ in range(4)]
         beats.append([int(rng.integers(0, 3)), lm.EVENTS, lm.pack_events(slots)])
+    # Beats spread over the lead cycles, with SHOT beats among them. COLUMN beats stay out,
+    # because the clear pass has no shortest length and one after it would open a column.
+    for cycle in range(0, lead, 8):
+        kind = [lm.EVENTS, lm.EVENTS, lm.SHOT][int(rng.integers(0, 3))]
+        slots = [(1, int(rng.integers(0, 4)), int(rng.integers(0, 1 << 14))) for _ in range(4)]
+        beats.append([7, kind, lm.pack_events(slots) if kind == lm.EVENTS else 0])
     beats.append([int(rng.integers(1, 8)), lm.COLUMN, int(rng.integers(0, 4096))])
     return beats
 
@@ -243,7 +249,7 @@ def directed_beats(rng, cfg, spec):
     """A run of directed columns from a content generator."""
     columns = spec.get("columns", 3)
     period = spec.get("period")
-    beats = opener(rng, spec.get("lost_events", 2))
+    beats = opener(rng, spec.get("lost_events", 2), spec.get("lead", 0))
     azimuth = int(rng.integers(0, 4096))
     generate = CONTENTS[spec["content"]]
     options = spec.get("options", {})
@@ -338,12 +344,65 @@ def short_columns_beats(rng, cfg, spec):
     return beats
 
 
+def train_beats(rng, cfg, spec):
+    """Segments of columns: [count, peaks a channel (0 for an empty column), period]."""
+    beats = opener(rng, 0)
+    azimuth = int(rng.integers(0, 4096))
+    for count, peaks, period in spec["segments"]:
+        for _ in range(count):
+            if peaks:
+                counts = content_scene_like(rng, cfg, peaks=peaks, photons=(300, 500), amb=0.2)
+                lanes = counts_to_events(rng, cfg, counts)
+            else:
+                lanes = [[] for _ in range(lm.LANES)]
+            beats += column_beats(rng, lanes, azimuth, shots=spec.get("shots", 0), reserved=0,
+                                  period=period)
+            azimuth = (azimuth + 1) % 4096
+    return beats
+
+
+def shots_beats(rng, cfg, spec):
+    """Columns with more SHOT beats than the column's 16-bit shot count holds."""
+    beats = opener(rng, 0)
+    for shots in spec["shots"]:
+        counts = content_scene_like(rng, cfg, peaks=1, photons=(300, 400), amb=0.1)
+        lanes = counts_to_events(rng, cfg, counts)
+        beats += column_beats(rng, lanes, int(rng.integers(0, 4096)), shots=shots, reserved=0,
+                              period=spec.get("period"))
+    return beats
+
+
 PATTERNS = {
+    "train": train_beats,
+    "shots": shots_beats,
     "directed": directed_beats,
     "one_bin": one_bin_beats,
     "last_event": last_event_beats,
     "short_columns": short_columns_beats,
 }
+
+
+def model_column(cfg, column):
+    """The model's records of one column. A column without events has no return, so its
+    record is packed directly; the first such column is checked against the full model."""
+    global empty_checked
+    if not column.events and empty_checked:
+        record = lm.pack_column(column.number, column.azimuth, column.shots, 0, 0, 0)
+        return {"number": column.number, "points": [], "column": f"{record:032x}",
+                "taken": 0, "gated": 0, "saturated": 0}
+    result = lm.process_column(cfg, column)
+    entry = {"number": column.number, "points": [f"{p:032x}" for p in result.points],
+             "column": f"{result.column_record:032x}", "taken": int(result.taken),
+             "gated": int(result.gated), "saturated": int(result.saturated)}
+    if not column.events:
+        record = lm.pack_column(column.number, column.azimuth, column.shots, 0, 0, 0)
+        if result.points or result.column_record != record:
+            raise ValueError("an empty column gave returns in the model")
+        empty_checked = True
+    return entry
+
+
+empty_checked = False
 
 
 def make_beats(rng, cfg, spec):
@@ -382,13 +441,17 @@ def host_run(run_no, cfg, run):
               f"poll {fmt(REG['STATUS'])} 0 1 20000"]
     if run.get("start_sync"):
         lines.append(f"sync {run['start_sync']}")
-    lines += [f"write {fmt(REG['CTRL'])} 1 {OKAY}",
-              f"read {fmt(REG['RING_WR'])} 0 0xffffffff {OKAY}",
-              f"read {fmt(REG['RING_RD'])} 0 0xffffffff {OKAY}",
-              f"poll {fmt(REG['STATUS'])} 0 2 {CLEAR_LIMIT}"]
+    lines.append(f"write {fmt(REG['CTRL'])} 1 {OKAY}")
+    if run.get("clear_wait", True):
+        lines += [f"read {fmt(REG['RING_WR'])} 0 0xffffffff {OKAY}",
+                  f"read {fmt(REG['RING_RD'])} 0 0xffffffff {OKAY}",
+                  f"poll {fmt(REG['STATUS'])} 0 2 {CLEAR_LIMIT}"]
+    else:
+        lines.append(f"sensor {run_no}")
     lines += run.get("after_start", [])
     lines.append(f"reader_start {reader.get('poll', 16)} {reader.get('batch', 1 << 20)}")
-    lines.append(f"sensor {run_no}")
+    if run.get("clear_wait", True):
+        lines.append(f"sensor {run_no}")
     lines += run.get("during", [])
     limit = run.get("limit", 3_000_000)
     lines.append(f"sensor_wait {limit}")
@@ -402,6 +465,8 @@ def host_run(run_no, cfg, run):
                   f"drain {limit}",
                   f"counters run{run_no}",
                   f"read_log IRQ_STATUS {fmt(REG['IRQ_STATUS'])}",
+                  "wait 2",
+                  "irq_log IRQ",
                   f"read_log STATUS {fmt(REG['STATUS'])}",
                   f"read_log RING_WR {fmt(REG['RING_WR'])}",
                   f"read_log ERR_INDEX {fmt(REG['ERR_INDEX'])}"]
@@ -491,23 +556,14 @@ def build(case, seed, out_dir):
 
         # Model results of every column the run closes
         columns = lm.split_columns([(kind, data) for _, kind, data in beats])
-        results = []
-        for column in columns:
-            result = lm.process_column(cfg, column)
-            results.append({
-                "number": column.number,
-                "points": [f"{p:032x}" for p in result.points],
-                "column": f"{result.column_record:032x}",
-                "taken": int(result.taken),
-                "gated": int(result.gated),
-                "saturated": int(result.saturated),
-            })
+        results = [model_column(cfg, column) for column in columns]
         print(f"gen: run {run_no}: {len(beats)} beats, {len(columns)} columns, "
               f"{sum(len(r['points']) for r in results)} points", flush=True)
         entry = {"config": config_to_json(cfg), "columns": results,
                  "mode": run.get("mode", "full"), "checks": run.get("checks", {}),
                  "extra_counts": run.get("extra_counts", {}),
-                 "expect_counts": run.get("expect_counts", {})}
+                 "expect_counts": run.get("expect_counts", {}),
+                 "irq_enable": run.get("irq_enable", 7)}
         if truth is not None:
             entry["truth"] = [[[[r.range_mm, r.bin, r.photons, r.spread] for r in channel]
                                for channel in column] for column in truth]

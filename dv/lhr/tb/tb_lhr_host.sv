@@ -183,6 +183,7 @@ module tb_lhr_host #(
       "check_error":      args = 1;
       "counters":         begin args = 1; first_text = 1; last_text = 1; end
       "irq":              args = 1;
+      "irq_log":          begin args = 1; first_text = 1; last_text = 1; end
       "race_clear":       args = 1;
       "race_read":        begin args = 3; first_text = 3; last_text = 3; end
       "end":              args = 0;
@@ -834,7 +835,15 @@ module tb_lhr_host #(
             fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
           end
         end
-        "race_clear": race(num(words[1]), 1'b1, REG_CTRL, $sformatf("clear_%0d", num(words[1])));
+        "irq_log": begin
+          if (regs_fd != 0) begin
+            $fdisplay(regs_fd, "L %0d %s 000 %08h 0 %0d", run_index, words[1], i_irq === 1'b1,
+                      cycle);
+          end
+        end
+        "race_clear": begin
+          race(num(words[1]), 1'b1, REG_CTRL, $sformatf("clear_%0d", num(words[1])));
+        end
         "race_read": race(num(words[1]), 1'b0, num(words[2]), words[3]);
         "end": begin
           log_line($sformatf("HOST script done at cycle %0d", cycle));

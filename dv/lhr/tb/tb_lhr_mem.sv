@@ -44,12 +44,15 @@ module tb_lhr_mem #(
     bit              hold;
     int unsigned     aws_after;
     int unsigned     column_records;
+    longint unsigned aw_first;
   } burst_t;
 
   burst_t          wq[$];
   burst_t          bq[$];
   longint unsigned rng;
   logic [1:0]      resp_q;
+  longint unsigned aw_first;
+  bit              aw_waiting;
 
   initial begin
     rng = rng_init(3);
@@ -67,8 +70,9 @@ module tb_lhr_mem #(
 
   function automatic void log_burst(string tag, burst_t burst, logic [1:0] resp);
     if (bursts_fd == 0) return;
-    $fdisplay(bursts_fd, "%s %0d %0d %010h %0d %0d %0d %0d %0d", tag, run_index, burst.index,
-              burst.addr, burst.beats, resp, burst.aw_cycle, cycle, burst.column_records);
+    $fdisplay(bursts_fd, "%s %0d %0d %010h %0d %0d %0d %0d %0d %0d", tag, run_index,
+              burst.index, burst.addr, burst.beats, resp, burst.aw_first, burst.aw_cycle, cycle,
+              burst.column_records);
   endfunction
 
   // Check one accepted AW against the port rules and the ring
@@ -132,7 +136,12 @@ module tb_lhr_mem #(
       o_bvalid <= 1'b0;
       outstanding = 0;
       w_mid_burst = 1'b0;
+      aw_waiting = 1'b0;
     end else begin
+      // First cycle each AW is presented
+      if (i_awvalid && !aw_waiting) aw_first = cycle;
+      aw_waiting = i_awvalid && !o_awready;
+
       aw_hs = i_awvalid && o_awready;
       w_hs = i_wvalid && o_wready;
       b_hs = o_bvalid && i_bready;
@@ -168,6 +177,7 @@ module tb_lhr_mem #(
         burst.hold = 1'b0;
         burst.aws_after = 0;
         burst.column_records = 0;
+        burst.aw_first = aw_first;
         check_aw(burst);
         if (err_burst >= 0 && run_bursts == err_burst) begin
           burst.error = 1'b1;

@@ -1,0 +1,568 @@
+Tychy-LHR verification
+======================
+
+Tychy-LHR is verified against the Tychy-LHR interface specification by a
+NumPy transaction-level model and by top-level tests that drive the block
+through its ports alone. The model and the top-level tests were written from
+the specification, without reading the RTL below the top's port list.
+Expected records, counters and register values come from the model, peak
+positions are checked again by SciPy's ``find_peaks``, and the detection
+figures are scored against the truth of the synthetic scenes. None of them
+comes from the design.
+
+Reference model
+---------------
+
+The reference model in ``dv/lhr/model`` is a transaction-level model of the
+column flow, written from the Tychy-LHR interface specification alone. It
+works in Python integers and int64 NumPy arrays, and it follows the
+specification's Processing and Records sections step by step, so its point
+and column records are the expected values bit for bit. The range product
+needs 45 bits and is kept in Python integers.
+
+The model sees a stream of event beats as ``(kind, data)`` pairs, with
+``data`` the 68-bit value of ``i_evt_data``. It assumes that the engine runs
+from the first beat and that no column is dropped. Beats before the first
+COLUMN beat are lost, and every later COLUMN beat closes a column. The
+testbench glue applies drops, stops and resets, and passes the number of
+columns dropped before a column to the model.
+
+.. list-table:: Model entry points (``lhr_model.py``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Result
+   * - ``Config``
+     - Every configuration register and the channel table, by field name.
+       ``register_writes()`` gives the register writes that program it
+   * - ``pack_events(slots)``
+     - The data of an EVENTS beat from four ``(valid, channel, code)`` slots
+   * - ``split_columns(beats)``
+     - The columns of a beat stream, each with its number, azimuth, shot
+       count and events in arrival order
+   * - ``process_column(cfg, column, dropped_before)``
+     - Point records in channel and bin order, the column record, and the
+       histogram, filter output, thresholds, totals, saturation mask and
+       event counts behind them
+   * - ``sine_table()``, ``decode_point()``, ``decode_column()``
+     - The 1,025-entry sine table and the record fields by name
+
+For each column the model counts the taken and gated events, builds the
+saturating histograms and totals, runs the seven-tap filter over bins -1 to
+1,024 as one vectorized sum, and takes the threshold with an exact integer
+square root. It then finds the peaks by the first-bin rule, keeps the
+``NUM_RETURNS`` strongest, and computes the sub-bin value, range,
+coordinates and intensity of each return.
+
+Independent checks
+~~~~~~~~~~~~~~~~~~
+
+``detect.find_peaks_check`` checks one column of the model by other means.
+
+* The filter is recomputed with SciPy's ``correlate``.
+* The threshold is recomputed with a floating-point square root.
+* The peaks come from SciPy's ``find_peaks`` at the left edge of each
+  plateau. The specification's rule also accepts a plateau that rises again
+  after it (f = 1, 4, 4, 6 gives a peak at the first 4), which ``find_peaks``
+  skips, so such plateaus are found separately from runs of equal values.
+  The strongest ``NUM_RETURNS`` of these, and their ranks, must equal the
+  model's returns.
+* The sub-bin value of each return is recomputed as the vertex of the
+  parabola in exact fractions, rounded half up, rather than from the
+  specification's integer formula.
+
+The model's own self-tests (``dv/lhr/model/test_lhr_model.py``) check every
+formula against values worked out by hand: bin and gate edges, saturation of
+counts and totals, the threshold at and next to an exact square, the
+first-bin rule with plateaus, rising plateaus and ties, the order and rank of
+the strongest returns, the sub-bin value at p = q and q = 0, both range
+clamps, the four quadrants of the sine table, coordinate saturation and the
+packing of both records. They also show that ``find_peaks_check`` and the
+scoring report a planted error. ``make test-lhr-model`` runs them and prints
+the detection figures below.
+
+Scenes
+~~~~~~
+
+``scenes.render`` draws a scan of a 16-channel sensor and returns its event
+beats, each with the idle cycles before it, and the true returns of every
+column and channel. ``scenes.sensor_config`` gives a matching configuration.
+
+.. list-table:: Sensor of the scenes
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Channel elevations
+     - -15 to +15 degrees in steps of 2, channel 0 lowest
+   * - Mounting height
+     - 1.8 m above the ground
+   * - TDC unit, bin
+     - 125 ps (18.74 mm of range), ``BIN_SHIFT`` = 2, so 74.9 mm a bin
+   * - Gate
+     - ``GATE_START`` = 64, bins 0 to 1,023 cover 1.2 m to 77.9 m
+   * - Azimuth offsets
+     - 0, 2, 4 and 6 codes, repeating across the channels
+   * - Weights
+     - The Gaussian pulse integrated over each bin, scaled to a peak of 8
+   * - Threshold
+     - ``THR_K`` puts the threshold six standard deviations of the filtered
+       ambient above it, and ``THR_FLOOR`` is eight peak weights
+
+Each column is one azimuth step (2 codes by default), over which the shots
+(100 by default) sweep evenly. Every shot's ray is traced to the nearest
+surface. The scene kinds are the following.
+
+* ``ground`` has the ground plane alone. Channels 0 to 6 see it, and the
+  others see nothing in the gate.
+* ``boxes`` adds boxes standing on the ground, each facing the sensor and
+  taller than it.
+* ``walls`` adds short walls in front of a far wall that covers the scan.
+
+Every vertical edge of a box or wall falls between 0.4 and 0.6 of a column's
+sweep, so a beam that straddles it gives two returns with at least 40 % of its
+photons each. Each surface has a signal strength per channel drawn from a
+range that grows with the pulse width, at least 600 photons for the whole
+beam and no more than keeps the mean peak bin under 900 counts. The photons
+of each shot are Poisson, their times Gaussian with sigma 0.5 to 2 bins
+about the time that the inverse of the specification's range formula gives,
+and their codes the floor of that time. Ambient photons are Poisson with a
+set mean a bin over the column (at most 2 in the detection runs), uniform
+over the gate and 64 codes either side of it, so some are gated.
+
+A shot is a SHOT beat followed by its event beats. Each lane's slot carries
+the events of its four channels in time order, one an EVENTS beat. Shots
+start at even shares of the column, and the COLUMN beat with the azimuth ends
+it. A column lasts at least 4,160 cycles and at least its beats, or a fixed
+budget that you give, and ``render`` refuses a column whose beats do not fit
+it. With ``dense=True`` the beats follow each other with no idle cycle and
+the COLUMN beat comes right after the last event.
+
+Detection scoring
+~~~~~~~~~~~~~~~~~
+
+``detect.score`` matches each channel's point records to its true returns.
+A record's position is b + (u - 32) / 64 bins, and it matches the nearest
+unmatched true return within 3 bins. A target is a true return of at least
+200 signal photons that no other return of the channel comes within
+max(8, 6 sigma) bins of, and whose range varies across the sweep with a
+standard deviation of no more than 1/8 bin. A channel has a false return when a record matches no true
+return. A column with no records delivered fails the score.
+
+.. list-table:: Detection on scenes through the model alone (``make test-lhr-model``, 12 columns, ambient 2 photons a bin)
+   :header-rows: 1
+   :widths: 14 10 12 14 16 16
+
+   * - Scene
+     - Sigma
+     - Targets
+     - Detected
+     - Within 1/4 bin
+     - False channels
+   * - ground
+     - 0.5, 1, 2
+     - 84 each
+     - 100 %
+     - 100 %
+     - 0 of 192
+   * - boxes
+     - 0.5, 1, 2
+     - 108, 107, 110
+     - 100 %
+     - 100 %
+     - 0 of 192
+   * - walls
+     - 0.5, 1, 2
+     - 177, 179, 198
+     - 100 %
+     - 100 %
+     - 0 of 192
+   * - ground, 220 photons
+     - 2
+     - 76
+     - 100 %
+     - 86.8 %
+     - 0 of 192
+
+The last row is a known issue. The spread of any range estimate is at least
+sigma over the square root of the photon count, which is 0.14 bin at sigma 2
+and 200 photons, so no estimator puts 99 % of ranges within 1/4 bin there.
+The specification's detection target holds only where the photons grow with
+the square of the pulse width, and the scenes draw them so. The test stays in
+the suite as an expected failure.
+
+Top-level testbench
+-------------------
+
+``dv/lhr/tb/tb_lhr_top.sv`` holds ``ty_lhr_top`` and four behavioural models,
+written as plain modules, tasks and package state so that Verilator can run
+the same testbench. The file list is ``dv/lhr/tb/tb_lhr.f``, which includes
+``rtl/ty_lhr.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - Behaviour
+   * - Host (``tb_lhr_host``)
+     - AXI4-Lite master driven by a script. Each write presents AW and W
+       together or either one first, each channel after a random delay of 0
+       to 3 cycles, and ``bready`` and ``rready`` after 0 to 2 cycles.
+       ``awprot`` and ``arprot`` are random. Every response is checked against
+       the one the script expects, and every read against its expected value
+       and mask. The host also drives the reset.
+   * - Ring reader (in ``tb_lhr_host``)
+     - Shares the register port with the script. It polls ``RING_WR`` at a
+       set interval, collects up to a set batch of records from the memory
+       image, logs each with the cycle of the ``RING_WR`` read that first
+       showed it, and writes ``RING_RD``. The script can pause it, resume it
+       and change its speed.
+   * - Memory (``tb_lhr_mem``)
+     - AXI4 write slave with a sparse memory image. ``awready`` and
+       ``wready`` drop at random (``+aw_bp``, ``+w_bp`` percent), and each
+       response waits a random ``+b_lat_min`` to ``+b_lat_max`` cycles after
+       the last W beat. ``bid`` is random. The script can hold every response,
+       or answer an error on a chosen burst of the run, on the burst that holds
+       a chosen column record, or on the next response. An error can be held
+       until a later burst has been accepted. Everything in flight is dropped
+       at reset.
+   * - Sensor (``tb_lhr_sensor``)
+     - Plays a run's beats from its beat file, each after its gap, and checks
+       that ``o_evt_ready`` equals ``i_rst_n`` in every cycle.
+   * - Port checks (``tb_lhr_check``)
+     - Concurrent assertions on both AXI interfaces and the event port.
+
+The memory model fails a test when a burst is not INCR, not of size 8, not
+``awid`` 0, longer than 16 beats, not a whole number of records, not on a
+record boundary, across 4 KiB or outside the ring, when ``wstrb`` is not all
+ones or ``wlast`` is misplaced, when W is presented before its AW has been
+accepted, when more than four bursts wait for their response, and when a
+burst writes a slot that is published and not yet read. The port checks fail
+a test when a valid or ready output or ``o_irq`` is high in a cycle with
+``i_rst_n`` low, when ``bready`` is low out of reset, when a control output is
+unknown out of reset, and when a request or response is dropped or changed
+before it is taken. The reader fails a test when ``RING_WR`` moves back, runs
+more than the ring ahead of ``RING_RD``, or passes a slot that no burst with
+an OKAY response has written since the reader last collected it. A cycle
+watchdog (``+max_cycles``, 3,000,000 by default) ends a hung test.
+
+The host checks the register port's timing as the specification gives it.
+A write's ``bvalid`` must rise in the cycle after its address and data have
+both been taken, and an access presented in the first cycle after a reset
+must be taken in that cycle.
+
+A register access can carry a beat: the host places one event or COLUMN beat
+on the event port in the cycle that a write is taken, in the cycle its
+``bvalid`` first rises, in the cycle a read is taken, or a set number of
+cycles before an access. This is how the cases of the specification's table
+"Where requests meet" are built.
+
+Reset is driven by the script, either at once or when the memory has taken
+part of a burst. It lasts a set number of cycles, and the next script
+command presents its access in the first cycle after it. A reset aborts the
+reader and the sensor.
+
+Running a test
+--------------
+
+A test is a case file in ``dv/lhr/tests/cases/`` with a seed and a memory
+profile in ``dv/lhr/tests/tests.txt``. ``dv/lhr/run_tests.py`` runs each one
+in three steps, always with the design's flops and memories started from
+random values drawn from the seed (``--random-start ty_lhr_top`` of the
+simulation script):
+
+#. ``dv/lhr/gen_case.py`` writes a beat file for each run, the host script
+   and the model's expected records of every column the beats close.
+#. The simulator runs ``tb_lhr_top``. It writes the records it read in ring
+   order with the cycle each was seen, the register writes and reads, the
+   counters, the bursts with their cycles and responses, and the cycles of
+   resets, errors and sensor runs. ``sim.log`` ends with ``SIM PASS`` or
+   ``SIM FAIL`` and the first failure.
+#. ``dv/lhr/check_case.py`` compares all of it with the model and prints
+   ``CHECK PASS`` or each error, the first wrong record first.
+
+You run the suite, a subset or one test with these commands:
+
+.. code-block:: text
+
+   python3 dv/lhr/run_tests.py -j 8
+   python3 dv/lhr/run_tests.py -k 'scene|target'
+   python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
+
+``make test-lhr-top`` runs the first command. A line of the test list that
+ends in ``# known: REASON`` is run and reported, but its failure does not
+fail the run. The runner ends with ``N passed, N failed``. ``--x-start``
+starts the design from unknown values instead. Runs of the same test from
+two shells wait for each other, because they share the test's folder.
+
+A case has one or more runs. Each run programs the configuration, clears the
+counters and the interrupt status, sets ``ENABLE``, waits for
+``STATUS.CLEARING`` to fall within 1,100 cycles, starts the reader and the
+sensor, and at the end waits for ``STATUS.BUSY`` to fall, collects the ring,
+clears ``ENABLE`` and reads the counters, ``IRQ_STATUS``, ``STATUS``,
+``RING_WR``, ``ERR_INDEX`` and ``o_irq``. Script lines of the case are placed
+before the configuration, after the start, while the sensor plays, and after
+the run.
+
+Checks
+------
+
+For every delivered column the checker compares the column record and every
+point record with the model bit for bit. It compares the records of each
+channel in order, because the order across channels is free. The column
+numbers must follow each other with exactly the reported drop count between
+them (numbers wrap at 2^16 and the count saturates at 65,535), and every
+column the beats close must be delivered, counted in the next delivered
+column's drop count, or counted by ``DROPPED`` at the end. Point records
+after the last column record fail a run that ended normally.
+
+For a run that ends normally the checker also requires the following.
+
+- Every counter equals the model's figure, given the set of dropped columns.
+  ``EVT_LOST`` holds the events before the first COLUMN beat and those of
+  dropped columns. The column that the last COLUMN beat opens is empty and may
+  itself drop, once.
+- When ``RING_WAIT`` is 0, no column whose COLUMN beat came 4,160 or more
+  cycles after the previous one was dropped.
+- ``IRQ_STATUS`` has ``COL_DONE`` if a column was delivered and ``COL_DROP``
+  if one was dropped, ``STATUS`` and ``ERR_INDEX`` are 0, ``RING_WR`` equals
+  the records read, and ``o_irq`` is the OR of the enabled pending bits.
+
+A run that ENABLE stops, a reset ends or a bus error halts is cut at the
+cycle the engine stops seeing beats: the ``bvalid`` cycle of the write that
+clears ``ENABLE``, the first cycle of the reset, or the cycle of the error
+response. Its delivered columns must be closed before that cycle and match
+the model, the records after its last column record must match the start of
+each channel's records of a later column, and no burst may be presented after
+the stop. Its counters must account for every event exactly once, and
+``COLUMNS`` and ``DROPPED`` must fit the COLUMN beats before the stop. After a
+bus error the host checks ``STATUS.HALTED``, ``STATUS.ERR_RESP``, and that
+``ERR_INDEX`` and ``RING_WR`` equal the records of the bursts that had an OKAY
+response before the first error.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 66 14
+
+   * - Test
+     - What it checks
+     - Seed
+   * - basic
+     - Three columns of two pulses a channel with ambient and out-of-gate
+       events, memory backpressure
+     - 1
+   * - scene_ground
+     - Scanned ground plane, pulses of sigma 1 bin, 20 columns: records,
+       ``find_peaks``, detection figures
+     - 2
+   * - scene_boxes
+     - Boxes, sigma 0.5 bin, 20 columns
+     - 3
+   * - scene_walls
+     - Walls with two returns at their edges, sigma 2 bins, 20 columns, slow
+       memory
+     - 4
+   * - scene_walls_narrow
+     - Walls, sigma 0.75 bin, 16 columns
+     - 5
+   * - scene_boxes_wide
+     - Boxes, sigma 1.5 bins, 16 columns
+     - 6
+   * - one_bin
+     - Every event of a lane on one bin for whole columns: 700 to 1,022
+       events (counts show in intensity and ambient), then 1,023 to 2,600
+       (saturating)
+     - 7
+   * - saturated
+     - Bins past 1,023 counts in half the channels, the saturated flags and
+       mask, ``SAT_CHANNELS``
+     - 8
+   * - edges
+     - Peaks at bins 0, 1, 1,022 and 1,023, at two bin shifts
+     - 9
+   * - many_peaks
+     - Nine peaks a channel at ``NUM_RETURNS`` 4, 2, 1 and 3
+     - 10
+   * - no_peak
+     - Channels with no event, with ambient alone, and with one pulse
+     - 11
+   * - equal_peaks
+     - Six equal peaks a channel, ranked by bin
+     - 12
+   * - mix
+     - Bin shifts 1 to 3, gate starts, disabled channels, reserved beats,
+       spread beats, zero threshold, coordinate shifts, ``IRQ_ENABLE`` 1, 2
+       and 0
+     - 13
+   * - clip
+     - Ranges past 262,143 mm, negative ranges and coordinates past int16
+     - 14
+   * - short_columns
+     - Columns shorter than the process pass: drops, each reported by the
+       next delivered column
+     - 15
+   * - ring_full
+     - A 256-slot ring and a reader that stalls twice: ring waits, drops, and
+       a second run of drops that starts before the response of the burst
+       reporting the first run (LHR-03)
+     - 16
+   * - last_event
+     - Events on words 0 and 255 of every lane in the cycles right before and
+       after each COLUMN beat (LHR-01)
+     - 17
+   * - bus_error_column
+     - SLVERR on the burst holding a column record, held until a later burst
+       is in flight, then a fresh start (LHR-02)
+     - 18
+   * - bus_error_burst
+     - DECERR on a burst in mid-column, the halt, then a fresh start
+     - 19
+   * - bus_error_drain
+     - ENABLE cleared with bursts held, SLVERR while the block drains, then
+       ENABLE set and a full run (LHR-04)
+     - 20
+   * - bus_error_exokay
+     - EXOKAY counts as a bus error
+     - 38
+   * - stop_mid_column
+     - ENABLE cleared in mid-column after the previous pass, then a fresh
+       start
+     - 21
+   * - stop_mid_pass
+     - ENABLE cleared in mid-pass, then a fresh start
+     - 22
+   * - reset_mid_column
+     - Reset in mid-column, register values after it with the first read in
+       the first cycle after reset, then a full run
+     - 23
+   * - reset_mid_pass
+     - The same with the reset in mid-pass
+     - 24
+   * - reset_mid_burst
+     - The same with the reset while the memory has taken part of a burst
+     - 25
+   * - config_enabled
+     - Configuration and channel table writes while enabled answer SLVERR
+       and change nothing, and writing 1 to ``ENABLE`` again changes nothing
+     - 26
+   * - regs
+     - Reset values, ``ENABLE`` while the clear pass runs, illegal
+       ``NUM_RETURNS`` and ``RING_SIZE``, byte strobes, unnamed bits,
+       read-only and unmapped addresses, a write and a read presented together
+     - 27
+   * - regs_meet
+     - Event and COLUMN beats in the handshake cycle and in the ``bvalid``
+       cycle of writes that set and clear ``ENABLE``
+     - 28
+   * - regs_race
+     - Reads of ``EVT_LOST`` 0 to 6 cycles after an increment's beat, and
+       ``CNT_CLEAR`` taken 0 to 6 cycles after it: the read in the beat's
+       cycle sees the old value, and a clear in the cycle of the increment
+       leaves 0
+     - 29
+   * - irq_race
+     - A write of 1 to ``COL_DROP`` in the cycle a drop sets it, and
+       ``o_irq`` following ``IRQ_ENABLE``
+     - 30
+   * - clear_pass
+     - ``ENABLE`` cleared and set during the clear pass, and runs whose first
+       beats arrive during it
+     - 34
+   * - ring_edge
+     - Rings of 2^20 and 2^8 slots ending at the top of the 40-bit address
+       space
+     - 35
+   * - drop_saturate
+     - 70,000 back-to-back COLUMN beats behind a stalled ring: the drop
+       count saturates and column numbers wrap
+     - 36
+   * - many_shots
+     - Columns of 65,600 and 65,535 SHOT beats: the shot count saturates
+     - 37
+   * - target_rate
+     - Event intake figure, with every slot of every beat on one bin a lane
+     - 31
+   * - target_process
+     - Process pass figure, ground scene in columns of exactly 4,160 cycles
+     - 32
+   * - target_publish
+     - Publication figure, boxes scene in columns of 4,160 cycles, memory
+       answering within 64 cycles, a reader polling without pause
+     - 33
+
+The scene tests at sigma 0.5, 0.75, 1, 1.5 and 2 bins are the detection
+measurement over the range of widths of LHR-05.
+
+Targets
+-------
+
+Each target test prints its figure against the requirement and fails when it
+misses it. The figures below were measured by ``make test-lhr-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Event intake
+     - 4 events a cycle, ready high in every cycle, no increment lost
+     - 4.00 events a cycle over 24,954 beats, ready high throughout,
+       ``EVT_TAKEN`` and every record as the model
+     - target_rate
+   * - Process pass
+     - no drop with columns of 4,160 cycles
+     - 0 of 16 columns dropped
+     - target_process, target_publish
+   * - Publication
+     - within 4,160 + 256 cycles of the COLUMN beat
+     - 4,244 cycles at most, as seen by a reader polling ``RING_WR``
+     - target_publish
+   * - Detection
+     - 99 % of targets detected, 99 % of ranges within 1/4 bin, at most 1 %
+       of channels with a false return
+     - 100 % detected, 100 % within 1/4 bin, no false returns, in each of the
+       five scene tests
+     - scene_*
+
+The publication figure is an upper bound: the reader sees a record a few
+cycles after the block publishes it.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the tests follow these readings.
+
+- "While ``i_rst_n`` is low" the valid and ready outputs and ``o_irq`` are
+  low in every such cycle, including the first cycle of a reset, as for
+  Tychy-PTA.
+- "The register port takes a transaction in" the first cycle after reset is
+  read as: an access presented in that cycle is accepted in it.
+- "The cycle in which ``bvalid`` first rises is the first cycle that sees the
+  new value" is read as: ``bvalid`` rises in the cycle after the write is
+  taken.
+- A write whose named field holds a legal value is legal, whatever the
+  unnamed bits hold (``NUM_RETURNS`` written 0xFFFFFFF9 sets 1).
+- A response of EXOKAY is a bus error, because it is not OKAY.
+- The clear pass has no shortest length, so no test places a COLUMN beat where
+  only the clear pass would keep it from opening a column.
+
+Not covered
+-----------
+
+- A ``RING_RD`` write in the very cycle of a publication cannot be aligned
+  from the ports. The reader writes ``RING_RD`` while bursts are published in
+  every test, and the final ``RING_WR`` and the slot checks would show a
+  lost update, but the same-cycle case is not forced.
+- The clear pass's 1,100-cycle limit is checked by polling, so a pass up to
+  about 20 cycles too long could go unnoticed.
+- The publication figure is measured on one scene and one memory profile.
+- Verilator has built the testbench, but no coverage run has been made.
