@@ -94,6 +94,7 @@ module tb_lhr_range;
   int unsigned stop_cycle = 0;
   bit          stop_seen = 1'b0;
   bit          in_reset = 1'b0;
+  int unsigned halt_records = 0;
   column_c     pending              [           $];
   ret_t        lane_q               [       LANES]                         [$];
   int unsigned lane_col_q           [       LANES]                         [$];
@@ -694,6 +695,13 @@ module tb_lhr_range;
       for (int lane = 0; lane < LANES; lane++) marks[lane] = ret_in[lane].end_mark;
       taken = ret_valid & ret_ready;
       if (halted && ret_ready != '0) fail("return taken while halted");
+
+      // A halt lets out at most the two buffered records and the one that moves in its first cycle
+      if (!halted) halt_records <= 0;
+      else if (rec_valid && rec_ready) begin
+        halt_records <= halt_records + 1;
+        if (halt_records >= 3) fail("records keep leaving while halted");
+      end
       check_takes(taken, marks);
       if (cnt.point !== (rec_valid && rec_ready && !rec.column)) fail("point pulse mismatch");
       if ({cnt.evt_taken, cnt.evt_gated, cnt.evt_lost, cnt.shot, cnt.column, cnt.dropped,
