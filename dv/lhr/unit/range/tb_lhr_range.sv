@@ -77,7 +77,6 @@ module tb_lhr_range;
   int unsigned lane_pct             [       LANES] = '{100, 100, 100, 100};
   int unsigned rec_pct = 100;
   int unsigned halt_pct = 0;
-  int unsigned cfg_mode = CFG_REAL;
   int unsigned shape = SHAPE_RANDOM;
   bit          az_edges = 1'b0;
   bit          check_rate = 1'b0;
