@@ -17,7 +17,9 @@ module tb_ty_lhr_peak;
   logic [THR_FLOOR_W-1:0] thr_floor = '0;
   logic [2:0] num_returns = 3'd4;
   logic stop = 1'b0;
-  logic halted = 1'b0;
+  logic halt_directed = 1'b0;
+  logic halt_noise = 1'b0;
+  logic halted;
   logic meta_valid = 1'b0;
   logic meta_ready;
   logic [LANE_CHANNELS-1:0][TOTAL_W-1:0] total = '0;
@@ -28,6 +30,8 @@ module tb_ty_lhr_peak;
   logic ret_ready = 1'b0;
   ret_t ret;
   logic busy;
+
+  assign halted = halt_directed || halt_noise;
 
   ty_lhr_peak u_dut (
       .i_clk        (i_clk),
@@ -510,7 +514,9 @@ module tb_ty_lhr_peak;
       if (pass % 4 == 3) uniform_hist(COUNT_MAX);
       else if (pass % 4 == 2) uniform_hist(8);
       else scene_hist($urandom % 4);
+      noise_on = (pass % 3 == 1);
       run_pass($sformatf("random %0d", pass), 1'b0, 1'b1);
+      noise_on = 1'b0;
       wait_quiet("random");
     end
 
@@ -545,40 +551,54 @@ module tb_ty_lhr_peak;
       run_pass("halted in mid-pass");
       begin
         step(1500);
-        halted = 1'b1;
+        halt_directed = 1'b1;
         step(300);
-        halted = 1'b0;
+        halt_directed = 1'b0;
       end
     join
     wait_quiet("halt");
 
-    // Stop in mid-pass, then a clean pass
+    // Stops at the start, in mid-pass, on the last words and with the returns blocked,
+    // each followed by a clean pass
     $display("tb_ty_lhr_peak: stop");
-    scene_hist(3);
-    fork
-      run_pass("stopped");
-      begin
-        step(2100);
-        stop = 1'b1;
-        abort_pass = 1'b1;
-        step(1);
-        stop = 1'b0;
-      end
-    join
-    abort_pass = 1'b0;
-    step(1);
-    expect_q.delete();
-    @(negedge i_clk);
-    checks++;
-    if (busy || ret_valid) fail("lane not idle after stop");
-    repeat (QUIET_LIMIT) begin
+    for (int trial = 0; trial < 6; trial++) begin
+      int unsigned stop_at;
+      case (trial)
+        0: stop_at = 3;
+        1: stop_at = 12;
+        2: stop_at = 2100;
+        3: stop_at = 4105;
+        4: stop_at = 4118;
+        default: stop_at = 1 + $urandom % 4200;
+      endcase
+      scene_hist(3);
+      ret_blocked = trial >= 4;
+      fork
+        run_pass($sformatf("stopped after %0d cycles", stop_at));
+        begin
+          step(stop_at);
+          stop = 1'b1;
+          abort_pass = 1'b1;
+          step(1);
+          stop = 1'b0;
+        end
+      join
+      abort_pass = 1'b0;
+      step(1);
+      expect_q.delete();
+      ret_blocked = 1'b0;
       @(negedge i_clk);
-      if (ret_valid) fail("return after stop");
+      checks++;
+      if (busy || ret_valid) fail($sformatf("lane not idle after a stop at %0d", stop_at));
+      repeat (QUIET_LIMIT) begin
+        @(negedge i_clk);
+        if (ret_valid) fail("return after stop");
+      end
+      step(1);
+      scene_hist(1);
+      run_pass("after stop", 1'b1);
+      wait_quiet("after stop");
     end
-    step(1);
-    scene_hist(1);
-    run_pass("after stop", 1'b1);
-    wait_quiet("after stop");
 
     // Reset in mid-pass, then totals in the first cycle after it
     $display("tb_ty_lhr_peak: reset");
@@ -621,6 +641,20 @@ module tb_ty_lhr_peak;
     repeat (3000000) @(posedge i_clk);
     $error("tb_ty_lhr_peak: watchdog expired");
     $finish;
+  end
+
+  // Short random halts while noise is on
+  bit noise_on = 1'b0;
+
+  initial begin
+    forever begin
+      step(1);
+      if (noise_on && chance(2)) begin
+        halt_noise = 1'b1;
+        step(1 + $urandom % 20);
+        halt_noise = 1'b0;
+      end
+    end
   end
 
   // No word taken and nothing offered while halted
