@@ -674,11 +674,13 @@ every peak, saturated counts with the largest weights, the largest
 threshold, and spikes one below, at and one above each channel's threshold.
 Random passes mix Poisson ambient with Gaussian pulses (some at the edges),
 uniform counts and random weights, with random gaps in the words and random
-backpressure on the returns. The testbench also blocks the returns for 5,000
-cycles, halts the lane in mid-pass, stops it in mid-pass and resets it in
-mid-pass with the totals offered in the first cycle after reset. It checks
-the pass time above, no word or totals taken while halted, and a quiet lane
-in reset and after a stop.
+backpressure on the returns, and some of them halt the lane at random. The
+testbench also blocks the returns for 5,000 cycles, halts the lane in
+mid-pass, stops it at six points of a pass (while the first threshold is
+computed, in mid-pass, on the last words, and after them with the returns
+blocked) and resets it in mid-pass with the totals offered in the first
+cycle after reset. It checks the pass time above, that no word or totals are
+taken while halted, and that the lane is quiet in reset and after a stop.
 
 ``python3 dv/lhr/unit/peak/run_peak.py`` runs it on four seeds from a random
 start state. The same testbench also builds and passes in Verilator
