@@ -223,11 +223,11 @@ AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
      - ``RING_SIZE`` to the AW address
      - ``make synth UNIT=ty_lhr_wr``
    * - ``ty_lhr_top``
-     - 58 ps
-     - Weight sum to the threshold scale of a peak lane
+     - 17 ps
+     - Horizontal range to the y product in ranging
      - ``make synth UNIT=ty_lhr_top``
 
-The whole block takes 82,537 cells and 29,711 um2, of which its 64
+The whole block takes 82,593 cells and 29,706 um2, of which its 64
 ``fakeregfile_128x64`` macros take 17,612 um2, and no path misses the clock.
 
 The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
