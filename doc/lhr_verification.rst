@@ -485,6 +485,11 @@ Test plan
    * - many_shots
      - Columns of 65,600 and 65,535 SHOT beats: the shot count saturates
      - 37
+   * - total_saturate
+     - 1,048,700 events on one bin of a channel a lane in one column: the
+       in-gate total saturates, so the ambient keeps every bin under the
+       threshold (a total that wrapped would give returns)
+     - 39
    * - target_rate
      - Event intake figure, with every slot of every beat on one bin a lane
      - 31
