@@ -430,6 +430,14 @@ Test plan
    * - bus_error_exokay
      - EXOKAY counts as a bus error
      - 38
+   * - stress_memory
+     - Memory taking one AW or W beat in five and answering after 50 to 300
+       cycles, four returns a channel
+     - 40
+   * - ring_slow
+     - A reader taking one record every 400 cycles from a 256-slot ring: ring
+       waits and drops with every column delivered or counted
+     - 41
    * - stop_mid_column
      - ENABLE cleared in mid-column after the previous pass, then a fresh
        start
