@@ -96,7 +96,7 @@ module ty_lhr_peak_filter
   end
 
   // The low taps alone give f[1024] when they end a channel, the high taps alone f[-1]
-  // when they start one. Both never hold in one window, because a pass ends with bubbles.
+  // when they start one. The two never hold in one window, because a pass ends with bubbles.
   assign edge_low  = tag_r[TAP_HALF-1].valid && (tag_r[TAP_HALF-1].bin == LAST_BIN);
   assign edge_high = tag_r[TAP_HALF+1].valid && (tag_r[TAP_HALF+1].bin == '0);
 

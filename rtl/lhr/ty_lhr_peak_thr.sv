@@ -97,8 +97,8 @@ module ty_lhr_peak_thr
     end
   end
 
-  // Scale the ambient by the weight sum in two halves. The high half is already a whole
-  // multiple of 64, so only the low half is shifted.
+  // Scale the ambient by the weight sum in two halves. The high half weighs 64, so it
+  // passes the shift whole and only the low half is shifted.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SCALE) begin
       scale_low_r  <= SCALE_LOW_W'(ambient_r[channel_r]) *
