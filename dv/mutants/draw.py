@@ -30,6 +30,47 @@ UNIT_TESTS = [
     (r"^rtl/ty_pta_top\.sv$", "top/attn_k8_single_page"),
 ]
 
+# Cheapest test that runs each unit of Tychy-LHR, by its runner's name and one test of it
+LHR_TESTS = [
+    (r"^rtl/lhr/ty_lhr_ingest\.sv$", "hist/lhr_ingest"),
+    (r"^rtl/lhr/ty_lhr_hist", "hist/lhr_hist"),
+    (r"^rtl/lhr/ty_lhr_peak", "peak/peak_s1"),
+    (r"^rtl/lhr/ty_lhr_range", "range/seed1"),
+    (r"^rtl/lhr/ty_lhr_(regs|wr)\.sv$", "wr/seed1"),
+    (r"^rtl/lhr/ty_lhr_top\.sv$", "top/basic"),
+]
+
+HEADER = (
+    "# Mutation table of Tychy-PTA\n"
+    "#\n"
+    "# Every row is a deliberate test bug: one changed RTL line that\n"
+    "# dv/mutants/run_mutants.py applies to a copy of the RTL under\n"
+    "# build/mutants/<id>/. The RTL in rtl/ never carries these faults.\n"
+    "# Rows are only added. A row that does not build or whose line is gone\n"
+    "# stays here with that status and its reason, and a waived survivor\n"
+    "# has status 'waived: REASON'. Columns are separated by tabs.\n"
+    "#\n")
+
+LHR_HEADER = (
+    "# Mutation table of Tychy-LHR\n"
+    "#\n"
+    "# Every row is a deliberate test bug: one changed RTL line that\n"
+    "# dv/mutants/run_mutants.py --block lhr applies to a copy of the RTL under\n"
+    "# build/mutants/lhr/<id>/. The RTL in rtl/ never carries these faults.\n"
+    "# Rows are only added. A row that does not build or whose line is gone\n"
+    "# stays here with that status and its reason. A waived survivor has\n"
+    "# status 'waived: REASON', and a survivor proved equivalent has status\n"
+    "# 'equivalent: REASON' naming its proof in dv/mutants/proofs.\n"
+    "# Columns are separated by tabs.\n"
+    "#\n")
+
+# Each block's file list, table, draw folder, row prefix, tests and header
+BLOCKS = {
+    "pta": (FILE_LIST, TABLE, WORK, "M", UNIT_TESTS, HEADER),
+    "lhr": ("rtl/ty_lhr.f", ROOT / "dv" / "lhr" / "mutants.txt",
+            ROOT / "build" / "mutants" / "lhr" / "draw", "L", LHR_TESTS, LHR_HEADER),
+}
+
 # Name parts that mark a signal as control
 CONTROL_WORDS = {
     "state", "st", "fsm", "valid", "vld", "ready", "rdy", "count", "cnt", "ptr", "wptr", "rptr",
@@ -467,6 +508,8 @@ def read_table():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="pta",
+                        help="block whose file list and table are used")
     parser.add_argument("--seed", required=True, help="seed of shuf's random source")
     parser.add_argument("--count", type=int, default=30, help="lines to draw, half control")
     parser.add_argument("--rev", default="HEAD", help="committed revision to draw from")
@@ -475,6 +518,10 @@ def main():
     parser.add_argument("--pools", action="store_true",
                         help="write the candidate lines to build/mutants/draw and stop")
     args = parser.parse_args()
+
+    # Select the block
+    global FILE_LIST, TABLE, WORK, UNIT_TESTS
+    FILE_LIST, TABLE, WORK, prefix, UNIT_TESTS, header = BLOCKS[args.block]
 
     existing = read_table()
     if existing and not args.add and not args.pools:
@@ -532,28 +579,20 @@ def main():
         tail = raw.rstrip()[len(strip_comments([raw])[0]):]
         old = raw.strip()
         new = (new_code + tail).strip()
-        rows.append({"id": f"M{next_id:02d}", "file": path, "line": number, "kind": kind,
+        rows.append({"id": f"{prefix}{next_id:02d}", "file": path, "line": number, "kind": kind,
                      "operator": operator, "test": test_for(path), "status": "active",
                      "old": old, "new": new})
         next_id += 1
 
     # Write the table, or append to it
-    command = f"python3 dv/mutants/draw.py --seed {args.seed} --count {args.count}" + \
+    block = f" --block {args.block}" if args.block != "pta" else ""
+    command = f"python3 dv/mutants/draw.py{block} --seed {args.seed} --count {args.count}" + \
         (f" --rev {args.rev}" if args.rev != "HEAD" else "") + (" --add" if args.add else "")
     shuf_version = subprocess.run(["shuf", "--version"], capture_output=True,
                                   text=True).stdout.splitlines()[0]
     with open(TABLE, "a" if existing else "w") as out:
         if not existing:
-            out.write(
-                "# Mutation table of Tychy-PTA\n"
-                "#\n"
-                "# Every row is a deliberate test bug: one changed RTL line that\n"
-                "# dv/mutants/run_mutants.py applies to a copy of the RTL under\n"
-                "# build/mutants/<id>/. The RTL in rtl/ never carries these faults.\n"
-                "# Rows are only added. A row that does not build or whose line is gone\n"
-                "# stays here with that status and its reason, and a waived survivor\n"
-                "# has status 'waived: REASON'. Columns are separated by tabs.\n"
-                "#\n")
+            out.write(header)
         out.write(f"# Draw: {command}\n")
         out.write(f"# Drawn from commit {rev} with {shuf_version}\n")
         if not existing:
