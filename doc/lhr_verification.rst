@@ -400,6 +400,10 @@ Test plan
        spread beats, zero threshold, coordinate shifts, ``IRQ_ENABLE`` 1, 2
        and 0
      - 13
+   * - random_1 to random_4
+     - Four runs in a row, each with every configuration field drawn at
+       random and channels of random ambient, pulses and spikes
+     - 42 to 45
    * - clip
      - Ranges past 262,143 mm, negative ranges and coordinates past int16
      - 14
@@ -479,8 +483,8 @@ Test plan
        ``o_irq`` following ``IRQ_ENABLE``
      - 30
    * - clear_pass
-     - ``ENABLE`` cleared and set during the clear pass, and runs whose first
-       beats arrive during it
+     - ``ENABLE`` cleared and set during the clear pass, a reset during it,
+       and runs whose first beats arrive during it
      - 34
    * - ring_edge
      - Rings of 2^20 and 2^8 slots ending at the top of the 40-bit address

@@ -59,6 +59,29 @@ def directed_config(rng, **overrides):
     return cfg
 
 
+def random_config(rng):
+    """Every configuration field drawn at random over its legal range."""
+    weight = [int(w) for w in rng.integers(0, 256, lm.TAPS)]
+    if rng.integers(0, 2):
+        weight = [int(w) for w in rng.integers(0, 16, lm.TAPS)]
+    return directed_config(
+        rng,
+        chan_enable=int(rng.integers(0, 1 << 16)) | int(rng.integers(0, 1 << 16)),
+        gate_start=int(rng.integers(0, 3000)),
+        bin_shift=int(rng.integers(0, 4)),
+        num_returns=int(rng.integers(1, 5)),
+        weight=weight,
+        thr_k=int(rng.integers(0, 256)),
+        thr_floor=int(rng.integers(0, 1 << 16)) if rng.integers(0, 4) == 0 else int(rng.integers(0, 200)),
+        range_scale=int(rng.integers(0, 1 << 24)),
+        out_shift=int(rng.integers(0, 8)),
+        ring_size=int(rng.integers(8, 13)),
+        range_offset=[int(v) for v in rng.integers(-32768, 32768, lm.CHANNELS)],
+        cos_el=[int(v) for v in rng.integers(-32768, 32768, lm.CHANNELS)],
+        sin_el=[int(v) for v in rng.integers(-32768, 32768, lm.CHANNELS)],
+    )
+
+
 def config_to_json(cfg):
     return {name: getattr(cfg, name) for name in cfg.__dataclass_fields__}
 
@@ -235,7 +258,23 @@ def content_saturated(rng, cfg):
     return counts
 
 
+def content_random(rng, cfg):
+    """Each channel with its own ambient, a few pulses of random width and height, and
+    sometimes a spike past the count limit."""
+    counts = {}
+    for channel in range(lm.CHANNELS):
+        hist = ambient(rng, float(rng.uniform(0, 2.5)))
+        for _ in range(int(rng.integers(0, 7))):
+            hist = hist + pulse(rng, float(rng.uniform(-3, lm.BINS + 3)),
+                                int(rng.integers(20, 900)), float(rng.uniform(0.3, 3)))
+        if rng.integers(0, 6) == 0:
+            hist[int(rng.integers(0, lm.BINS))] += int(rng.integers(900, 1500))
+        counts[channel] = hist
+    return counts
+
+
 CONTENTS = {
+    "random": content_random,
     "scene_like": content_scene_like,
     "edges": content_edges,
     "many_peaks": content_many_peaks,
@@ -543,6 +582,11 @@ def build(case, seed, out_dir):
         if run["beats"]["kind"] == "scene" or "sensor" in run:
             cfg = scenes.sensor_config(**run.get("sensor", {}))
             cfg.ring_base = 0x40_0000_0000 + int(rng.integers(0, 1 << 16)) * 4096
+            for name, value in cfg_spec.items():
+                setattr(cfg, name, value)
+            cfg.validate()
+        elif run.get("random_config"):
+            cfg = random_config(rng)
             for name, value in cfg_spec.items():
                 setattr(cfg, name, value)
             cfg.validate()
