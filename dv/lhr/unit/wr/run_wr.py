@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the registers and ring writer testbench on its seeds."""
 
+import argparse
 import subprocess
 import sys
 import time
@@ -37,7 +38,11 @@ def run(seed):
 
 
 def main():
-    results = [run(seed) for seed in SEEDS]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, action="append", choices=SEEDS,
+                        help="run only this seed (repeatable)")
+    args = parser.parse_args()
+    results = [run(seed) for seed in args.seed or SEEDS]
     print(f"wr: {sum(results)} of {len(results)} passed", flush=True)
     return 0 if all(results) else 1
 
