@@ -128,7 +128,7 @@ Column flow
 
 A column is the run of beats between two COLUMN beats. Each of the four
 lanes has two histogram buffers, and the four lanes always swap together.
-Each buffer pair is in one of these states per buffer: FREE (clean),
+Each buffer is in one of four states: FREE (clean),
 ACCUM (taking the current column), FULL (waiting for processing) or PROC
 (being read and cleared by the process pass).
 
@@ -278,7 +278,9 @@ Bin b (0 to 1,023) is a peak when
 
    f[b-1] < f[b]  and  f[b] >= f[b+1]  and  f[b] > thr
 
-so a plateau reports its first bin. The peaks of a channel are ordered by f[b]
+so a plateau reports its first bin. A flat run that rises again on its far
+side also reports its first bin, because the rule looks at the two neighbours
+only. The peaks of a channel are ordered by f[b]
 descending and then b ascending, and the first ``NUM_RETURNS`` of them are the
 channel's returns. A return's rank is its position in that order, 0 for the
 strongest. A channel with no peak has no return.
