@@ -684,8 +684,10 @@ taken while halted, and that the lane is quiet in reset and after a stop.
 
 ``python3 dv/lhr/unit/peak/run_peak.py`` runs it on four seeds from a random
 start state. The same testbench also builds and passes in Verilator
-(``verilator --binary --timing``), which was run by hand and is not part of
-``make test``. Line and branch coverage were not measured.
+(``verilator --binary --timing``). A Verilator run with line coverage on
+seeds 1 and 2, made by hand and not part of ``make test``, reached every line
+and branch of the unit's four modules but the default arm of the threshold
+state machine, which only a corrupted state can take.
 
 The configuration copies reach the threshold sequencer two cycles after the
 configuration ports change. Configuration is static while ``ENABLE`` is set,
