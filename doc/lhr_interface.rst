@@ -97,7 +97,8 @@ Register port
 The slave handles one transaction at a time. A write needs both its AW and W
 beats, which may arrive in either order or together. When a write and a read
 are both presented to an idle slave in the same cycle, the write is taken
-first. Byte strobes are honoured per byte. An address outside the register
+first. Byte strobes are honoured per byte. Address bits 1:0 are ignored, so
+every address names a whole register. An address outside the register
 map answers SLVERR, and a read of it returns zero. A write to a read-only
 register is ignored and answers OKAY. Bits that the map does not name read
 as zero and ignore writes.
@@ -217,9 +218,10 @@ still publishes its records (and sets ``COL_DONE`` for a column record in
 them). The block is idle when ``STATUS.BUSY`` reads 0. The buffers may then
 hold counts, which the clear pass of the next start removes.
 
-A write response other than OKAY is a bus error. The first one sets
-``STATUS.HALTED``, records its response in ``STATUS.ERR_RESP`` and the write
-index in ``ERR_INDEX``, and sets ``IRQ_STATUS.ERROR``. From then on ingest
+A write response other than OKAY is a bus error. Within four cycles of its
+handshake, the first one sets ``STATUS.HALTED``, records its response in
+``STATUS.ERR_RESP`` and the write index in ``ERR_INDEX``, and sets
+``IRQ_STATUS.ERROR``. The write index stops at once. From then on ingest
 discards every event (counted in ``EVT_LOST``), processing stops, no burst is
 issued, and outstanding responses are collected but publish nothing and
 record nothing. The halt also holds when the error arrives while the block
