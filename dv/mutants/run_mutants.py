@@ -9,6 +9,7 @@ import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -28,6 +29,33 @@ LOG_LIMIT = 1 << 30
 
 # Statuses of survivors that are closed: at most two waived, and proved equivalents
 CLOSED = ("waived", "equivalent")
+
+# Each block's table, work folder, file list and top
+BLOCKS = {
+    "pta": (TABLE, WORK, "rtl/ty_pta.f", "ty_pta_top"),
+    "lhr": (ROOT / "dv" / "lhr" / "mutants.txt", WORK / "lhr", "rtl/ty_lhr.f", "ty_lhr_top"),
+}
+FILE_LIST, TOP = BLOCKS["pta"][2:]
+BLOCK = "pta"
+
+# Tychy-LHR runners: script, arguments that select one test, its log and its summary line
+LHR_RUNNERS = {
+    "hist": ("dv/lhr/unit/hist/run_hist.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
+             "build/unit/{name}/sim.log", r"^1 passed, 0 failed$"),
+    "peak": ("dv/lhr/unit/peak/run_peak.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
+             "build/lhr_peak/{name}/sim.log", r"^1 passed, 0 failed$"),
+    "range": ("dv/lhr/unit/range/run_range.py", ["--seed", "{seed}"],
+              "build/lhr_unit/range_s{seed}/sim.log", r"^range: 1 of 1 passed$"),
+    "wr": ("dv/lhr/unit/wr/run_wr.py", ["--seed", "{seed}"],
+           "build/lhr_unit/wr_s{seed}/sim.log", r"^wr: 1 of 1 passed$"),
+    "top": ("dv/lhr/run_tests.py", ["-k", "^{name}$", "-j", "1", "--timeout", "{timeout}"],
+            "build/lhr_tests/{name}/sim.out", r"^1 passed, 0 failed$"),
+}
+LHR_TIMEOUT_WORDS = ("time-out", "timed out")
+
+# Errors at which a simulation of Tychy-LHR ends, because some mutants fail an
+# assertion on every cycle and would fill the log before the watchdog
+LHR_MAX_ERRORS = "200"
 
 
 def read_table(path):
@@ -133,14 +161,67 @@ def run_test(test, folder, tag, timeout):
     return "error", f"unknown test group in {test}", None
 
 
+def first_error(log):
+    """First line of a log that tells why the test failed."""
+    if log is None or not log.is_file():
+        return ""
+    lines = log.read_text(errors="replace").splitlines()
+    for pattern in (r"^\s*(error|fatal)\b|\berror:", r"fail|mismatch|watchdog|expected"):
+        for text in lines:
+            if re.search(pattern, text, re.I) and not re.search(r"warning", text, re.I):
+                return text.strip()[:160]
+    return ""
+
+
+def run_lhr_test(test, folder, timeout):
+    """Run one Tychy-LHR test inside a copy, by its runner's own option that selects it.
+
+    Returns (verdict, detail, log) with verdict pass, fail, timeout or error.
+    """
+    group, name = test.split("/", 1)
+    if group not in LHR_RUNNERS:
+        return "error", f"unknown test group in {test}", None
+    script, options, log_name, summary = LHR_RUNNERS[group]
+    seed = re.fullmatch(r"seed(\d+)", name)
+    fields = {"name": name, "seed": seed.group(1) if seed else "", "timeout": timeout}
+    if "{seed}" in " ".join(options) and not seed:
+        return "error", f"{test} names no seed", None
+    command = [sys.executable, script] + [o.format(**fields) for o in options]
+    log = folder / log_name.format(**fields)
+
+    # Run the runner in a session of its own, so that a time-out ends the simulator too
+    environment = dict(os.environ, SIM_MAX_ERRORS=LHR_MAX_ERRORS)
+    runner = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE, env=environment,
+                              stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = runner.communicate(timeout=3 * timeout + 60)
+    except subprocess.TimeoutExpired:
+        os.killpg(runner.pid, signal.SIGKILL)
+        runner.communicate()
+        return "timeout", f"runner passed the {3 * timeout + 60} s limit", log
+    (folder / "build").mkdir(exist_ok=True)
+    (folder / "build" / f"runner_{group}_{name}.log").write_text(output)
+    lines = [line.strip() for line in output.splitlines()]
+    if runner.returncode == 0 and any(re.match(summary, line) for line in lines):
+        return "pass", "", log
+    if any(word in line for line in lines for word in LHR_TIMEOUT_WORDS):
+        return "timeout", "the runner reports a time-out", log
+    if not log.is_file():
+        return "error", f"runner exit {runner.returncode} and no log {log.relative_to(folder)}", log
+    if re.search(r"^(Traceback|no .* match|no test selected)", output, re.M):
+        return "error", f"runner exit {runner.returncode}: {lines[-1] if lines else ''}", log
+    return "fail", first_error(log) or f"runner exit {runner.returncode}", log
+
+
 def builds(folder):
     """Elaborate the shipped design in the copy; return '' or the first error."""
-    result = subprocess.run([SLANG, "-q", "-f", "rtl/ty_pta.f", "--top", "ty_pta_top"],
+    result = subprocess.run([SLANG, "-q", "-f", FILE_LIST, "--top", TOP],
                             cwd=folder, capture_output=True, text=True)
     if result.returncode == 0:
         return ""
     text = (result.stdout + result.stderr).strip().splitlines()
-    return text[0] if text else f"exit status {result.returncode}"
+    errors = [line for line in text if "error:" in line]
+    return (errors or text or [f"exit status {result.returncode}"])[0]
 
 
 def compile_error_at(log, row, line):
@@ -150,6 +231,12 @@ def compile_error_at(log, row, line):
     mark = f"{row['file']}:{line}"
     return any(mark in text and "error" in text.lower()
                for text in log.read_text(errors="replace").splitlines())
+
+
+def run_any_test(test, folder, tag, timeout):
+    if BLOCK == "lhr":
+        return run_lhr_test(test, folder, timeout)
+    return run_test(test, folder, tag, timeout)
 
 
 def run_mutant(row, timeout, baseline, rev):
@@ -165,7 +252,7 @@ def run_mutant(row, timeout, baseline, rev):
     base = baseline.get(row["test"])
     if base != "pass":
         return row, "error", f"{row['test']} fails without the mutant", time.monotonic() - start
-    verdict, detail, log = run_test(row["test"], folder, row["id"], timeout)
+    verdict, detail, log = run_any_test(row["test"], folder, row["id"], timeout)
     if verdict == "fail" and log is not None and log.is_file() and \
             log.stat().st_size >= LOG_LIMIT:
         verdict, detail = "timeout", f"log reached {LOG_LIMIT >> 20} MiB, the run was cut"
@@ -179,9 +266,11 @@ def run_mutant(row, timeout, baseline, rev):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="pta",
+                        help="block whose table, design and tests are used")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2, help="mutants at a time")
     parser.add_argument("-k", action="append", default=[], help="run only ids matching")
-    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--table", default="", help="mutant table, the block's own unless set")
     parser.add_argument("--timeout", type=int, default=300,
                         help="wall-clock limit of each step in seconds")
     parser.add_argument("--rev", default="",
@@ -189,15 +278,18 @@ def main():
     parser.add_argument("--allowed", type=int, default=0,
                         help="open survivors that still pass the run")
     parser.add_argument("--work", default="",
-                        help="folder for the copies, build/mutants unless set")
+                        help="folder for the copies, the block's folder in build/mutants unless set")
     args = parser.parse_args()
 
-    global WORK
+    # Select the block
+    global WORK, FILE_LIST, TOP, BLOCK
+    BLOCK = args.block
+    table_path, WORK, FILE_LIST, TOP = BLOCKS[args.block]
     if args.work:
         WORK = Path(args.work).resolve()
 
     resource.setrlimit(resource.RLIMIT_FSIZE, (LOG_LIMIT, LOG_LIMIT))
-    table = Path(args.table)
+    table = Path(args.table) if args.table else table_path
     if not table.is_file():
         print(f"cannot read {table}")
         return 1
@@ -231,7 +323,7 @@ def main():
         return 1
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        futures = {pool.submit(run_test, t, base_folder, "base_" + re.sub(r"\W", "_", t),
+        futures = {pool.submit(run_any_test, t, base_folder, "base_" + re.sub(r"\W", "_", t),
                                args.timeout): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
