@@ -6,7 +6,11 @@ module tb_lhr_wr;
   localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h12_3456_7000;
   localparam int unsigned RING_LOG2 = 8;
   localparam int unsigned RING_SLOTS = 1 << RING_LOG2;
+  localparam int unsigned WIDE_RING_LOG2 = 10;
   localparam int unsigned TIMEOUT = 400000;
+
+  // Slots of the ring in use
+  int unsigned ring_slots = RING_SLOTS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -244,7 +248,7 @@ module tb_lhr_wr;
       int unsigned room;
       bit          column;
       records = (int'(m_awlen) + 1) / 2;
-      room    = RING_SLOTS - int'(slot_issued - rd_prev);
+      room    = ring_slots - int'(slot_issued - rd_prev);
       column  = 1'b0;
       for (int k = 0; k < records; k++) begin
         if (slot_issued + k < expected.size()) column |= expected[slot_issued+k].column;
@@ -270,16 +274,16 @@ module tb_lhr_wr;
       if (m_awlen[0] !== 1'b1 || records > BURST_RECORDS) fail($sformatf("awlen %0d", m_awlen));
       if (m_awsize !== 3'd3 || m_awburst !== 2'b01 || m_awid !== '0) fail("AW fields");
       if (int'(m_awaddr[11:0]) + 8 * (int'(m_awlen) + 1) > 4096) fail("burst crosses 4 KiB");
-      if (m_awaddr < RING_BASE || m_awaddr >= RING_BASE + 16 * RING_SLOTS) fail("burst off ring");
+      if (m_awaddr < RING_BASE || m_awaddr >= RING_BASE + 16 * ring_slots) fail("burst off ring");
       if (m_awaddr[3:0] !== 4'd0) fail("burst not at a slot");
-      if ((m_awaddr - RING_BASE) / 16 != slot_issued % RING_SLOTS) begin
+      if ((m_awaddr - RING_BASE) / 16 != slot_issued % ring_slots) begin
         fail(
             $sformatf(
-            "burst at slot %0d, expected %0d", (m_awaddr - RING_BASE) / 16, slot_issued % RING_SLOTS
+            "burst at slot %0d, expected %0d", (m_awaddr - RING_BASE) / 16, slot_issued % ring_slots
             ));
       end
       slot_issued += records;
-      if (slot_issued - sw_rd > RING_SLOTS) fail("burst overruns the reader");
+      if (slot_issued - sw_rd > ring_slots) fail("burst overruns the reader");
       aw_queue.push_back(m_awaddr);
       len_queue.push_back(int'(m_awlen) + 1);
       outstanding++;
@@ -376,14 +380,14 @@ module tb_lhr_wr;
       while (sw_rd != wr) begin
         logic [AXI_ADDR_W-1:0] addr;
         rec_t                  want;
-        addr = RING_BASE + 16 * (sw_rd % RING_SLOTS);
+        addr = RING_BASE + 16 * (sw_rd % ring_slots);
         want = expected[sw_rd];
         if (!mem.exists(
                 addr >> 3
             ) || !mem.exists(
                 (addr >> 3) + 1
             ) || {mem[(addr>>3)+1], mem[addr>>3]} !== want.data) begin
-          fail($sformatf("slot %0d does not hold record %0d", sw_rd % RING_SLOTS, sw_rd));
+          fail($sformatf("slot %0d does not hold record %0d", sw_rd % ring_slots, sw_rd));
         end
         sw_rd++;
       end
@@ -457,7 +461,7 @@ module tb_lhr_wr;
     expect_write(REG_IRQ_ENABLE, 32'h7, RESP_OKAY);
 
     // Run records through the ring, the reader stalling now and then
-    $display("tb_lhr_wr: records through a ring of %0d slots", RING_SLOTS);
+    $display("tb_lhr_wr: records through a ring of %0d slots", ring_slots);
     expect_write(REG_CTRL, 32'd1, RESP_OKAY);
     expect_write(REG_GATE_START, 32'd5, RESP_SLVERR);
     expect_read(REG_GATE_START, 32'd0);
@@ -532,6 +536,32 @@ module tb_lhr_wr;
     expect_write(REG_CTRL, 32'd1, RESP_OKAY);
     expect_read(REG_STATUS, 32'd0);
     expect_read(REG_ERR_INDEX, 32'd0);
+
+    // Ring of four 4 KiB pages, so the slot index carries into the page of the address
+    $display("tb_lhr_wr: records through a ring of %0d slots", 1 << WIDE_RING_LOG2);
+    expect_write(REG_CTRL, 32'd0, RESP_OKAY);
+    wait_idle();
+    expect_write(REG_RING_SIZE, WIDE_RING_LOG2, RESP_OKAY);
+    expect_write(REG_CTRL, 32'd1, RESP_OKAY);
+    expect_read(REG_RING_WR, 32'd0);
+    ring_slots   = 1 << WIDE_RING_LOG2;
+    expected.delete();
+    okay_records = 0;
+    pushed       = 0;
+    sw_rd        = '0;
+    slot_issued  = '0;
+    error_burst  = -1;
+    source_on    = 1'b1;
+    drain(3 * ring_slots, 1'b0);
+    source_on = 1'b0;
+    repeat (2) @(negedge clk);
+    one_column = 1'b1;
+    repeat (3) @(negedge clk);
+    while (rec_valid) @(negedge clk);
+    drain(pushed, 1'b0);
+    if (sw_rd != pushed) fail($sformatf("published %0d of %0d records", sw_rd, pushed));
+    if (sw_rd < 2 * ring_slots) fail($sformatf("only %0d records through the ring", sw_rd));
+    $display("tb_lhr_wr: %0d records published", sw_rd);
 
     if (errors == 0) $display("tb_lhr_wr: PASS");
     else $display("tb_lhr_wr: FAIL, %0d errors", errors);
