@@ -423,6 +423,14 @@ class Checker:
                 self.error(f"run {run}: COLUMNS {counters['COLUMNS']} and DROPPED "
                            f"{counters['DROPPED']} do not fit {beats_before} COLUMN beats before "
                            f"the stop")
+        logged = self.logged[run]
+        if entry["mode"] == "error" and not logged.get("IRQ_STATUS", 0) & 4:
+            self.error(f"run {run}: IRQ_STATUS reads {logged.get('IRQ_STATUS')} after a bus "
+                       f"error, without ERROR")
+        level = int((logged.get("IRQ_STATUS", 0) & entry["irq_enable"]) != 0)
+        if logged.get("IRQ") != level:
+            self.error(f"run {run}: o_irq is {logged.get('IRQ')} with IRQ_STATUS "
+                       f"{logged.get('IRQ_STATUS')} and IRQ_ENABLE {entry['irq_enable']}")
         points = sum(len(p) for p in delivered.values()) + len(tail)
         if counters["POINTS"] < points:
             self.error(f"run {run}: POINTS {counters['POINTS']}, but {points} point records "
