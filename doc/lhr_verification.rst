@@ -239,8 +239,9 @@ The memory model fails a test when a burst is not INCR, not of size 8, not
 ``awid`` 0, longer than 16 beats, not a whole number of records, not on a
 record boundary, across 4 KiB or outside the ring, when ``wstrb`` is not all
 ones or ``wlast`` is misplaced, when W is presented before its AW has been
-accepted, when more than four bursts wait for their response, and when a
-burst writes a slot that is published and not yet read. The port checks fail
+accepted, when more than four bursts wait for their response, when a burst
+writes a slot that is published and not yet read, and when a burst is issued
+after a reset before ``ENABLE`` has been set. The port checks fail
 a test when a valid or ready output or ``o_irq`` is high in a cycle with
 ``i_rst_n`` low, when ``bready`` is low out of reset, when a control output is
 unknown out of reset, and when a request or response is dropped or changed
@@ -454,7 +455,9 @@ Test plan
        the first cycle after reset, then a full run
      - 23
    * - reset_mid_pass
-     - The same with the reset in mid-pass
+     - The same with the reset in mid-pass, and events on the port in every
+       reset cycle and in the first cycle after it: only the last are
+       counted, as lost
      - 24
    * - reset_mid_burst
      - The same with the reset while the memory has taken part of a burst

@@ -84,6 +84,7 @@ module tb_lhr_host #(
   sync_e           sync_mode;
   logic [1:0]      sync_kind;
   logic [EVT_DATA_W-1:0] sync_data;
+  int unsigned     sync_repeat;
   bit              wr_active;
   bit              aw_done_q;
   bit              w_done_q;
@@ -108,6 +109,7 @@ module tb_lhr_host #(
     sync_mode = SYNC_NONE;
     sync_kind = '0;
     sync_data = '0;
+    sync_repeat = 1;
     wr_active = 1'b0;
     aw_done_q = 1'b0;
     w_done_q = 1'b0;
@@ -139,7 +141,8 @@ module tb_lhr_host #(
   always @(posedge i_clk) begin
     if (o_sync_valid) begin
       event_line($sformatf("sync %0d %0d %0d %0d", run_index, sync_mode, sync_kind, cycle));
-      sync_mode <= SYNC_NONE;
+      if (sync_repeat > 1) sync_repeat <= sync_repeat - 1;
+      else sync_mode <= SYNC_NONE;
     end
   end
 
@@ -166,6 +169,7 @@ module tb_lhr_host #(
       "wait":             args = 1;
       "wait_columns":     args = 2;
       "reset":            args = 1;
+      "reset_beats":      args = 1;
       "reset_mid_burst":  args = 2;
       "run_begin":        args = 3;
       "sensor":           args = 1;
@@ -200,7 +204,9 @@ module tb_lhr_host #(
       end
       if (!parse_num(words[i], value)) return $sformatf("bad number '%s'", words[i]);
     end
-    if (words[0] == "reset" && num(words[1]) < 2) return "reset needs at least two cycles";
+    if ((words[0] == "reset" || words[0] == "reset_beats") && num(words[1]) < 2) begin
+      return "reset needs at least two cycles";
+    end
     return "";
   endfunction
 
@@ -330,6 +336,7 @@ module tb_lhr_host #(
       if (aw_done && w_done && hs_cycle == 0) begin
         hs_cycle = cycle;
         if (addr == REG_RING_RD && strb == '1) unread_lo = ring_rd;
+        if (addr == REG_CTRL && strb[0] && data[0]) enabled_since_reset = 1'b1;
       end
       if (o_bready && i_bvalid) begin
         resp = i_bresp;
@@ -530,7 +537,7 @@ module tb_lhr_host #(
 
   // Reset for a number of cycles; return in the last one, so that the next
   // command drives its access in the first cycle after reset
-  task automatic apply_reset(int unsigned cycles);
+  task automatic apply_reset(int unsigned cycles, bit with_beats = 1'b0);
     longint unsigned start;
     o_rst_n <= 1'b0;
     o_awvalid <= 1'b0;
@@ -541,8 +548,17 @@ module tb_lhr_host #(
     wr_active <= 1'b0;
     rd_active <= 1'b0;
     sync_mode <= SYNC_NONE;
+    sync_repeat <= 1;
+    if (with_beats) begin
+      // Four events in every reset cycle and in the first cycle after reset
+      sync_mode <= SYNC_NOW;
+      sync_repeat <= cycles + 1;
+      sync_kind <= 2'd0;
+      sync_data <= {4{17'h1_0000}};
+    end
     start = cycle + 1;
     in_reset = 1'b1;
+    enabled_since_reset = 1'b0;
     reset_count++;
     reader_on = 1'b0;
     repeat (cycles) @(posedge i_clk);
@@ -702,6 +718,7 @@ module tb_lhr_host #(
           end
         end
         "reset": apply_reset(num(words[1]));
+        "reset_beats": apply_reset(num(words[1]), 1'b1);
         "reset_mid_burst": begin
           while (!w_mid_burst) begin
             @(posedge i_clk);

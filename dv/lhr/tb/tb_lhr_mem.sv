@@ -179,6 +179,7 @@ module tb_lhr_mem #(
         burst.column_records = 0;
         burst.aw_first = aw_first;
         check_aw(burst);
+        if (!enabled_since_reset) fail("memory: burst issued after a reset before ENABLE was set");
         if (err_burst >= 0 && run_bursts == err_burst) begin
           burst.error = 1'b1;
           burst.hold = err_hold;

@@ -52,6 +52,7 @@ package tb_lhr_pkg;
   bit              error_seen;
   longint unsigned records_before_error;
   bit              w_mid_burst;
+  bit              enabled_since_reset;
 
   // Sensor state
   int              sensor_request = -1;

@@ -86,8 +86,9 @@ module tb_lhr_top;
     evt_data = sync_valid ? sync_data : sensor_data;
   end
 
+  // The sensor stops one cycle into a reset, when the block takes no beat
   always @(posedge clk) begin
-    if (sensor_valid && sync_valid) tb_lhr_pkg::fail("a host beat met a sensor beat");
+    if (rst_n && sensor_valid && sync_valid) tb_lhr_pkg::fail("a host beat met a sensor beat");
   end
 
   // Block under test
