@@ -439,6 +439,10 @@ Test plan
      - Memory taking one AW or W beat in five and answering after 50 to 300
        cycles, four returns a channel
      - 40
+   * - outstanding_cap
+     - Responses 300 to 400 cycles late: four bursts wait for their
+       responses (the test fails unless four are seen) and no fifth is issued
+     - 46
    * - ring_slow
      - A reader taking one record every 400 cycles from a 256-slot ring: ring
        waits and drops with every column delivered or counted

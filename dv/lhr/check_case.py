@@ -264,6 +264,19 @@ class Checker:
             if runs < checks["drop_reports"]:
                 self.error(f"run {run}: {runs} column records report drops, "
                            f"{checks['drop_reports']} wanted by the case")
+        if checks.get("reach_outstanding"):
+            events = []
+            for words in self.bursts:
+                if words[0] == "B" and int(words[1]) == run:
+                    events += [(int(words[7]), 1), (int(words[8]) + 1, -1)]
+            level = most = 0
+            for _, step in sorted(events):
+                level += step
+                most = max(most, level)
+            print(f"check: run {run}: at most {most} bursts waited for a response", flush=True)
+            if most < checks["reach_outstanding"]:
+                self.error(f"run {run}: at most {most} bursts waited for a response, the case "
+                           f"needs {checks['reach_outstanding']}")
         if checks.get("drop_before_report"):
             self.check_drop_order(run, groups, column_cycles)
         if checks.get("publish") and publish_worst is not None:
