@@ -218,7 +218,8 @@ the same testbench. The file list is ``dv/lhr/tb/tb_lhr.f``, which includes
      - Shares the register port with the script. It polls ``RING_WR`` at a
        set interval, collects up to a set batch of records from the memory
        image, logs each with the cycle of the ``RING_WR`` read that first
-       showed it, and writes ``RING_RD``. The script can pause it, resume it
+       showed it and the cycle of its burst's write response, and writes
+       ``RING_RD``. The script can pause it, resume it
        and change its speed.
    * - Memory (``tb_lhr_mem``)
      - AXI4 write slave with a sparse memory image. ``awready`` and
@@ -548,7 +549,8 @@ misses it. The figures below were measured by ``make test-lhr-top``.
      - target_process, target_publish
    * - Publication
      - within 4,160 + 256 cycles of the COLUMN beat
-     - 4,244 cycles at most, as seen by a reader polling ``RING_WR``
+     - 4,244 cycles at most, as seen by a reader polling ``RING_WR``, with
+       the write response of that record's burst after 4,233
      - target_publish
    * - Detection
      - 99 % of targets detected, 99 % of ranges within 1/4 bin, at most 1 %
@@ -558,7 +560,8 @@ misses it. The figures below were measured by ``make test-lhr-top``.
      - scene_*
 
 The publication figure is an upper bound: the reader sees a record a few
-cycles after the block publishes it.
+cycles after the block publishes it, and the block cannot publish it before
+the write response of its burst, so the true figure lies between the two.
 
 Readings of the specification
 -----------------------------

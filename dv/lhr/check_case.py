@@ -43,10 +43,12 @@ class Checker:
     def load(self):
         self.expected = json.loads((self.dir / "expected.json").read_text())
         self.records = defaultdict(list)
+        self.response = {}
         for line in self.lines("records.txt"):
-            _, run, index, cycle, low, high = line
+            _, run, index, cycle, response, low, high = line
             self.records[int(run)].append((int(index), int(cycle),
                                            int(low, 16) | (int(high, 16) << 64)))
+            self.response[(int(run), int(index))] = int(response)
         self.writes = defaultdict(list)
         self.reads = defaultdict(list)
         self.logged = defaultdict(dict)
@@ -232,7 +234,7 @@ class Checker:
             delivered[number] = [p for _, p in points]
             latency = seen - close_cycle
             if publish_worst is None or latency > publish_worst[0]:
-                publish_worst = (latency, number)
+                publish_worst = (latency, number, self.response[(run, index)] - close_cycle)
             next_number = number + 1
 
         if tail:
@@ -282,7 +284,8 @@ class Checker:
         if checks.get("publish") and publish_worst is not None:
             limit = PROCESS_CYCLES + PUBLISH_CYCLES
             self.target("publication", f"{publish_worst[0]} cycles from COLUMN beat to the column "
-                        f"record seen published (column {publish_worst[1]})",
+                        f"record seen published (column {publish_worst[1]}, its write response "
+                        f"after {publish_worst[2]})",
                         f"at most {limit}", publish_worst[0] <= limit)
         if checks.get("rate"):
             event_beats = sum(1 for _, kind, _ in beats if kind == lm.EVENTS)

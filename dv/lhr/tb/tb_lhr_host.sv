@@ -497,14 +497,15 @@ module tb_lhr_host #(
       if (!fresh.exists(slot)) begin
         fail($sformatf("reader: record %0d (slot %0d) published but not written by an OKAY burst",
                        ring_rd, slot));
+        return;
       end
-      fresh.delete(slot);
       low = image_read((ring_base >> 3) + 2 * slot);
       high = image_read((ring_base >> 3) + 2 * slot + 1);
       if (records_fd != 0) begin
-        $fdisplay(records_fd, "R %0d %0d %0d %016h %016h", run_index, ring_rd, ar_cycle, low,
-                  high);
+        $fdisplay(records_fd, "R %0d %0d %0d %0d %016h %016h", run_index, ring_rd, ar_cycle,
+                  fresh[slot], low, high);
       end
+      fresh.delete(slot);
       ring_rd++;
       records_read++;
     end

@@ -153,7 +153,7 @@ module tb_lhr_mem #(
           longint unsigned first_slot;
           first_slot = (burst.addr - ring_base) >> 4;
           for (int r = 0; r < int'(burst.beats / 2); r++) begin
-            fresh[(first_slot + longint'(r)) & slot_mask()] = 1'b1;
+            fresh[(first_slot + longint'(r)) & slot_mask()] = cycle;
           end
           okay_records += burst.beats / 2;
         end else if (resp_q != OKAY && !error_seen) begin

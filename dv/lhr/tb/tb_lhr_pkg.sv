@@ -25,8 +25,9 @@ package tb_lhr_pkg;
   longint unsigned ring_base;
   int unsigned     ring_bits = 8;
 
-  // Slots written by a burst with an OKAY response and not yet collected, by slot mod 2^n
-  bit              fresh[longint unsigned];
+  // Slots written by a burst with an OKAY response and not yet collected, by slot mod 2^n,
+  // with the cycle of that response
+  longint unsigned fresh[longint unsigned];
 
   // Records published and not yet read: free-running [unread_lo, unread_hi)
   longint unsigned unread_lo;
