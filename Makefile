@@ -12,7 +12,7 @@ radius_of  = $(word 2,$(subst _, ,$(1)))
 JOBS      ?= $(shell nproc)
 
 .PHONY: all lint test elab test-model test-unit test-top formal mutants coverage clean
-.PHONY: lint-pta lint-lhr test-pta test-lhr elab-pta elab-lhr
+.PHONY: lint-pta lint-lhr test-pta test-lhr elab-pta elab-lhr mutants-pta mutants-lhr
 .PHONY: test-lhr-model test-lhr-unit test-lhr-top
 
 all: lint test elab
@@ -91,9 +91,14 @@ formal:
 coverage:
 	VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py -j $(JOBS)
 
-# One-line RTL faults, each applied to a copy and run against its test
-mutants:
+# One-line RTL faults of both blocks, each applied to a copy and run against its test
+mutants: mutants-pta mutants-lhr
+
+mutants-pta:
 	python3 dv/mutants/run_mutants.py -j $(JOBS)
+
+mutants-lhr:
+	python3 dv/mutants/run_mutants.py --block lhr -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
