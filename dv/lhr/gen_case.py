@@ -59,6 +59,13 @@ def directed_config(rng, **overrides):
     return cfg
 
 
+def random_floor(rng):
+    """A threshold floor, one time in four anywhere in its range."""
+    if rng.integers(0, 4) == 0:
+        return int(rng.integers(0, 1 << 16))
+    return int(rng.integers(0, 200))
+
+
 def random_config(rng):
     """Every configuration field drawn at random over its legal range."""
     weight = [int(w) for w in rng.integers(0, 256, lm.TAPS)]
@@ -72,7 +79,7 @@ def random_config(rng):
         num_returns=int(rng.integers(1, 5)),
         weight=weight,
         thr_k=int(rng.integers(0, 256)),
-        thr_floor=int(rng.integers(0, 1 << 16)) if rng.integers(0, 4) == 0 else int(rng.integers(0, 200)),
+        thr_floor=random_floor(rng),
         range_scale=int(rng.integers(0, 1 << 24)),
         out_shift=int(rng.integers(0, 8)),
         ring_size=int(rng.integers(8, 13)),
