@@ -345,6 +345,94 @@ bus error the host checks ``STATUS.HALTED``, ``STATUS.ERR_RESP``, and that
 ``ERR_INDEX`` and ``RING_WR`` equal the records of the bursts that had an OKAY
 response before the first error.
 
+Writing a case
+--------------
+
+A case file holds a description, optional ``prologue`` and ``epilogue``
+script lines around its runs, and a list of runs. A run takes these keys.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Key
+     - Meaning
+   * - ``beats``
+     - The run's beats: ``scene`` (a scene of ``scenes.render`` with its
+       options), ``directed`` (columns of one content generator of
+       ``gen_case.py``), ``one_bin``, ``last_event``, ``short_columns``,
+       ``train`` or ``shots``
+   * - ``config``, ``sensor``, ``random_config``
+     - Configuration fields over the directed set-up, the scenes' set-up
+       with its options, or every field drawn at random
+   * - ``reader``
+     - ``poll`` interval and ``batch`` of the ring reader
+   * - ``before_config``, ``before``, ``after_start``, ``during``,
+       ``after_sensor``, ``after``
+     - Script lines placed before the configuration, before ``ENABLE``,
+       after the clear pass, while the sensor plays, after it, and after the
+       run
+   * - ``start_sync``, ``stop_sync``
+     - A beat placed on the write that sets or clears ``ENABLE``
+   * - ``mode``
+     - ``full`` (default), ``stop``, ``reset`` or ``error``
+   * - ``extra_counts``, ``expect_counts``
+     - Counter changes made by placed beats, and counter values that replace
+       the checker's own
+   * - ``checks``
+     - ``detection``, ``find_peaks``, ``rate``, ``process``, ``publish``,
+       ``min_dropped``, ``drop_reports``, ``drop_before_report``,
+       ``ring_wait``, ``reach_outstanding``, ``irq_status``, ``race``
+   * - ``clear_wait``, ``irq_enable``, ``limit``
+     - Start the sensor without waiting for the clear pass, the
+       ``IRQ_ENABLE`` value, and the cycle limit of the run's waits
+
+Script lines name registers as ``{CTRL}``, configuration values as
+``{cfg.gate_start}``, the value the configuration writes to a register as
+``{reg:GATE_START}``, a beat of four events on a bin as ``{events:BIN}`` and
+a COLUMN beat as ``{column:AZIMUTH}``. ``@reset_checks`` stands for the reads
+that follow a reset. The host takes these commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Command
+     - Action
+   * - ``write A D RESP``, ``write_strb A D STRB RESP``
+     - A register write with the response it must get
+   * - ``read A VALUE MASK RESP``, ``read_log TAG A``
+     - A read checked against a value under a mask, or logged for the
+       checker
+   * - ``write_read A D RA VALUE``
+     - A write and a read presented in the same cycle
+   * - ``poll A VALUE MASK LIMIT``
+     - Reads until the masked value matches, failing after a cycle limit
+   * - ``wait N``, ``wait_columns N LIMIT``
+     - Waits cycles, or until the sensor has played N COLUMN beats
+   * - ``sensor RUN``, ``sensor_wait LIMIT``
+     - Starts a run's beats, or waits for their end
+   * - ``reader_start POLL BATCH``, ``reader_pause``, ``reader_resume``
+     - Controls the ring reader
+   * - ``drain LIMIT``
+     - Waits for ``STATUS.BUSY`` to fall and collects every record
+   * - ``reset N``, ``reset_beats N``, ``reset_mid_burst LIMIT N``
+     - A reset of N cycles, with events on the port through it, or once a
+       burst is part written
+   * - ``sync POINT KIND DATA``
+     - A beat on the next access: ``write_taken``, ``bvalid`` or
+       ``read_taken``
+   * - ``race_read D A TAG``, ``race_clear D``
+     - A read, or a ``CNT_CLEAR`` write, presented D cycles after a beat of
+       four events
+   * - ``mem_error burst|column|next N RESP HOLD``, ``mem_hold 0|1``,
+       ``mem_set NAME VALUE``
+     - Error responses, holding every response, and the memory's settings
+   * - ``wait_outstanding N LIMIT``, ``wait_error LIMIT``, ``check_error RESP``
+     - Waits on the memory, and checks the halt after a bus error
+   * - ``counters TAG``, ``irq LEVEL``, ``irq_log TAG``, ``end``
+     - Logs the counters, checks or logs ``o_irq``, and ends the test
+
 Test plan
 ---------
 
