@@ -555,6 +555,15 @@ Test plan
    * - reset_mid_burst
      - The same with the reset while the memory has taken part of a burst
      - 25
+   * - stop_many
+     - ``ENABLE`` cleared at five points of a column and its pass, run after
+       run, then a full run
+     - 47
+   * - reset_many
+     - Resets right after a COLUMN beat, late in a pass, while a burst is
+       part written and again during the clear pass that follows, each with
+       an access in its first cycle, then a full run
+     - 48
    * - config_enabled
      - Configuration and channel table writes while enabled answer SLVERR
        and change nothing, and writing 1 to ``ENABLE`` again changes nothing
