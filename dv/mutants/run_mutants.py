@@ -38,18 +38,20 @@ BLOCKS = {
 FILE_LIST, TOP = BLOCKS["pta"][2:]
 BLOCK = "pta"
 
-# Tychy-LHR runners: script, arguments that select one test, its log and its summary line
+# Tychy-LHR runners: script, arguments that select one test, its logs (the simulator's
+# first) and its summary line
 LHR_RUNNERS = {
     "hist": ("dv/lhr/unit/hist/run_hist.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
-             "build/unit/{name}/sim.log", r"^1 passed, 0 failed$"),
+             ["build/unit/{name}/sim.log"], r"^1 passed, 0 failed$"),
     "peak": ("dv/lhr/unit/peak/run_peak.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
-             "build/lhr_peak/{name}/sim.log", r"^1 passed, 0 failed$"),
+             ["build/lhr_peak/{name}/sim.log"], r"^1 passed, 0 failed$"),
     "range": ("dv/lhr/unit/range/run_range.py", ["--seed", "{seed}"],
-              "build/lhr_unit/range_s{seed}/sim.log", r"^range: 1 of 1 passed$"),
+              ["build/lhr_unit/range_s{seed}/sim.log"], r"^range: 1 of 1 passed$"),
     "wr": ("dv/lhr/unit/wr/run_wr.py", ["--seed", "{seed}"],
-           "build/lhr_unit/wr_s{seed}/sim.log", r"^wr: 1 of 1 passed$"),
+           ["build/lhr_unit/wr_s{seed}/sim.log"], r"^wr: 1 of 1 passed$"),
     "top": ("dv/lhr/run_tests.py", ["-k", "^{name}$", "-j", "1", "--timeout", "{timeout}"],
-            "build/lhr_tests/{name}/sim.out", r"^1 passed, 0 failed$"),
+            ["build/lhr_tests/{name}/sim.out", "build/lhr_tests/{name}/check.log"],
+            r"^1 passed, 0 failed$"),
 }
 LHR_TIMEOUT_WORDS = ("time-out", "timed out")
 
@@ -181,13 +183,13 @@ def run_lhr_test(test, folder, timeout):
     group, name = test.split("/", 1)
     if group not in LHR_RUNNERS:
         return "error", f"unknown test group in {test}", None
-    script, options, log_name, summary = LHR_RUNNERS[group]
+    script, options, log_names, summary = LHR_RUNNERS[group]
     seed = re.fullmatch(r"seed(\d+)", name)
     fields = {"name": name, "seed": seed.group(1) if seed else "", "timeout": timeout}
     if "{seed}" in " ".join(options) and not seed:
         return "error", f"{test} names no seed", None
     command = [sys.executable, script] + [o.format(**fields) for o in options]
-    log = folder / log_name.format(**fields)
+    log, *other_logs = [folder / name.format(**fields) for name in log_names]
 
     # Run the runner in a session of its own, so that a time-out ends the simulator too
     environment = dict(os.environ, SIM_MAX_ERRORS=LHR_MAX_ERRORS)
@@ -210,7 +212,8 @@ def run_lhr_test(test, folder, timeout):
         return "error", f"runner exit {runner.returncode} and no log {log.relative_to(folder)}", log
     if re.search(r"^(Traceback|no .* match|no test selected)", output, re.M):
         return "error", f"runner exit {runner.returncode}: {lines[-1] if lines else ''}", log
-    return "fail", first_error(log) or f"runner exit {runner.returncode}", log
+    details = [first_error(path) for path in [log, *other_logs]]
+    return "fail", next((d for d in details if d), f"runner exit {runner.returncode}"), log
 
 
 def builds(folder):
