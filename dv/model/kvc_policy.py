@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+"""Page fetches of the KV cache under several replacement policies"""
+
+import argparse
+import json
+import os
+import sys
+import bisect
+from collections import OrderedDict
+
+import numpy as np
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    from dv.model import ty_model as tm
+    from dv.model.case import Plan, load_case
+else:
+    from . import ty_model as tm
+    from .case import Plan, load_case
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+SLOTS = 128
+GRID_TOP = 65535
+CLASS_CAP = 14
+
+
+def offset_binary(voxel):
+    return tuple((c + 32768) & 0xFFFF for c in voxel)
+
+
+def interleave(unsigned):
+    code = 0
+    for bit in range(16):
+        for axis in range(3):
+            code |= ((unsigned[axis] >> bit) & 1) << (3 * bit + axis)
+    return code
+
+
+def groups_of(plan, job_name):
+    """Voxel groups of a job in query order: voxel, Morton code and page list."""
+    job = plan.jobs[job_name]
+    build = job.build.model
+    voxels = tm.quantize(job.queries, build.edge)
+    groups = []
+    previous = None
+    for row in map(tuple, voxels):
+        voxel = tuple(int(c) for c in row)
+        if voxel == previous:
+            groups[-1]["queries"] += 1
+            continue
+        previous = voxel
+        _, offsets, pages, _ = tm.gather_candidates(build, voxel)
+        listed = []
+        seen = set()
+        for offset, page in zip(offsets.tolist(), pages.tolist()):
+            if page in seen:
+                continue
+            seen.add(page)
+            delta = tm.OFFSETS[offset]
+            listed.append((page, tuple(v + d for v, d in zip(voxel, delta))))
+        groups.append({"voxel": voxel, "code": tm.morton_key(voxel), "pages": listed,
+                       "queries": 1})
+    return job, groups
+
+
+class Cache:
+    """Slots, pins and the release list; the policy picks among unpinned slots."""
+
+    def __init__(self, policy, future=None, lag=1):
+        self.policy = policy
+        self.slot_page = {}
+        self.page_slot = {}
+        self.pins = {}
+        self.free = OrderedDict((slot, None) for slot in range(SLOTS))
+        self.codes = {}
+        self.rank = {}
+        self.fetches = 0
+        self.future = future
+        self.lag = lag
+        self.now = 0
+        self.reference = 0
+        self.history = []
+
+    def next_code(self, slot, reference):
+        """Smallest Morton code at or after the reference among the slot's 27 neighbors."""
+        codes = self.codes[slot]
+        index = bisect.bisect_left(codes, reference)
+        return codes[index] if index < len(codes) else None
+
+    def distance_class(self, slot):
+        """Bit length of next use XOR reference, capped, and the top class for no further use.
+
+        The reference trails the lookups by `lag` groups, as a sweep that revisits each slot
+        once a group would leave it."""
+        reference = self.history[max(0, len(self.history) - 1 - self.lag)]
+        use = self.next_code(slot, reference)
+        if use is None:
+            return CLASS_CAP + 1
+        return min(CLASS_CAP, (use ^ reference).bit_length())
+
+    def pick(self):
+        for slot in self.free:
+            if slot not in self.codes:
+                return slot
+        if self.policy == "lru":
+            return next(iter(self.free))
+        if self.policy == "dead_first":
+            for slot in self.free:
+                if self.codes[slot][-1] < self.reference:
+                    return slot
+            return next(iter(self.free))
+        if self.policy == "morton_next":
+            return max(self.free, key=lambda s: (self.next_code(s, self.reference) or 1 << 60,
+                                                 -self.rank[s]))
+        if self.policy == "distance_class":
+            # Highest class first, ties to the lowest slot number
+            return max(self.free, key=lambda slot: (self.distance_class(slot), -slot))
+        if self.policy == "opt":
+            best = None
+            best_use = -1
+            for slot in self.free:
+                use = self.future.next_use(self.slot_page[slot], self.now)
+                if use > best_use:
+                    best, best_use = slot, use
+            return best
+        raise ValueError(self.policy)
+
+    def lookup(self, page, voxel):
+        slot = self.page_slot.get(page)
+        if slot is None:
+            slot = self.pick()
+            old = self.slot_page.pop(slot, None)
+            if old is not None:
+                del self.page_slot[old]
+            self.slot_page[slot] = page
+            self.page_slot[page] = slot
+            self.codes[slot] = neighbor_codes(voxel)
+            self.fetches += 1
+        self.free.pop(slot, None)
+        self.pins[slot] = self.pins.get(slot, 0) + 1
+        return slot
+
+    def release(self, slot):
+        self.pins[slot] -= 1
+        if self.pins[slot] == 0:
+            self.free[slot] = None
+            self.rank[slot] = self.now
+
+
+def neighbor_codes(voxel):
+    """Sorted Morton codes of the voxel's neighbors inside the grid, itself included."""
+    codes = []
+    for dx, dy, dz in tm.OFFSETS:
+        key = (voxel[0] + dx, voxel[1] + dy, voxel[2] + dz)
+        if all(-32768 <= c <= 32767 for c in key):
+            codes.append(tm.morton_key(key))
+    return sorted(codes)
+
+
+class Future:
+    """Group index of every page's next use, for the best possible order."""
+
+    def __init__(self, groups):
+        self.uses = {}
+        for number, group in enumerate(groups):
+            for page, _ in group["pages"]:
+                self.uses.setdefault(page, []).append(number)
+
+    def next_use(self, page, now):
+        uses = self.uses.get(page, [])
+        index = np.searchsorted(uses, now, side="right")
+        return uses[index] if index < len(uses) else 1 << 40
+
+
+def replay(groups, policy, window, lag=1):
+    """Look up each group with `window` - 1 older groups still pinned."""
+    cache = Cache(policy, Future(groups) if policy == "opt" else None, lag)
+    held = []
+    for number, group in enumerate(groups):
+        cache.now = number
+        cache.reference = group["code"]
+        cache.history.append(group["code"])
+        slots = [cache.lookup(page, voxel) for page, voxel in group["pages"]]
+        held.append(slots)
+        if len(held) >= window:
+            for slot in held.pop(0):
+                cache.release(slot)
+    return cache.fetches
+
+
+def read_beats(plan, job, groups, ratio):
+    """Read beats a query at a fetch ratio: page fills, then query records and Q rows."""
+    build = job.build.model
+    points = (build.slot_point.reshape(-1, tm.PAGE_POINTS) >= 0).sum(axis=1)
+    touched = sorted({page for group in groups for page, _ in group["pages"]})
+    fill = points[touched]
+    page_beats = float(np.sum(4 * fill + np.where(fill > 4, 2, 1)))
+    query_beats = -(-8 * job.count // 32) + 2 * job.count
+    return (ratio * page_beats + query_beats) / max(job.count, 1)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Replay a case's page requests under "
+                                     "several replacement policies")
+    parser.add_argument("cases", nargs="+", help="case files, each CASE:SEED")
+    parser.add_argument("--job", default="a")
+    parser.add_argument("--windows", default="3,4,5",
+                        help="groups pinned at a lookup, the current one included")
+    parser.add_argument("--policies", default="lru,dead_first,distance_class,morton_next,opt")
+    parser.add_argument("--lag", type=int, default=1,
+                        help="groups by which the distance classes' reference trails")
+    args = parser.parse_args(argv)
+    windows = [int(w) for w in args.windows.split(",")]
+    policies = args.policies.split(",")
+    for item in args.cases:
+        path, seed = item.rsplit(":", 1)
+        if not os.path.isabs(path) and not os.path.exists(path):
+            path = os.path.join(ROOT, "dv", "tests", "cases", path)
+        print(f"case {os.path.basename(path)} seed {seed}", flush=True)
+        plan = Plan(load_case(path), int(seed))
+        job, groups = groups_of(plan, args.job)
+        distinct = len({page for group in groups for page, _ in group["pages"]})
+        print(f"  {job.count} queries, {len(groups)} groups, {distinct} distinct pages",
+              flush=True)
+        results = {}
+        for policy in policies:
+            for window in windows:
+                fetches = replay(groups, policy, window, args.lag)
+                ratio = fetches / max(distinct, 1)
+                results[f"{policy}/{window}"] = ratio
+                print(f"  {policy:12s} window {window}: {fetches} fetches, ratio {ratio:.3f}, "
+                      f"{read_beats(plan, job, groups, ratio):.2f} read beats a query",
+                      flush=True)
+        print(f"  read beats a query at ratio 1.0: {read_beats(plan, job, groups, 1.0):.2f}",
+              flush=True)
+        print("RESULT " + json.dumps({"case": os.path.basename(path), "ratios": results}),
+              flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
