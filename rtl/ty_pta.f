@@ -26,6 +26,7 @@ rtl/qry/ty_qry.sv
 rtl/kvc/ty_kvc_pkg.sv
 rtl/kvc/ty_kvc_lru.sv
 rtl/kvc/ty_kvc_tags.sv
+rtl/kvc/ty_kvc_class.sv
 rtl/kvc/ty_kvc_fill.sv
 rtl/kvc/ty_kvc_banks.sv
 rtl/kvc/ty_kvc_list.sv

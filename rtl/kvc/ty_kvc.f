@@ -6,6 +6,7 @@ rtl/common/ty_ram_sp.sv
 rtl/kvc/ty_kvc_pkg.sv
 rtl/kvc/ty_kvc_lru.sv
 rtl/kvc/ty_kvc_tags.sv
+rtl/kvc/ty_kvc_class.sv
 rtl/kvc/ty_kvc_fill.sv
 rtl/kvc/ty_kvc_banks.sv
 rtl/kvc/ty_kvc_list.sv

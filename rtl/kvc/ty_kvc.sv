@@ -91,22 +91,30 @@ module ty_kvc
   );
 
   // Groups and queries
-  logic                       look_valid;
-  logic                       look_ready;
-  lookup_t                    look;
-  logic                       list_wr_valid;
-  list_wr_t                   list_wr;
-  logic                       walk_valid;
-  walk_t                      walk;
-  logic                       walk_pop;
-  logic                       v_done;
-  logic     [1:0]             rel_valid;
-  logic     [1:0][SLOT_W-1:0] rel_slot;
+  logic                              look_valid;
+  logic                              look_ready;
+  lookup_t                           look;
+  logic                              list_wr_valid;
+  list_wr_t                          list_wr;
+  logic                              walk_valid;
+  walk_t                             walk;
+  logic                              walk_pop;
+  logic                              v_done;
+  logic     [       1:0]             rel_valid;
+  logic     [       1:0][SLOT_W-1:0] rel_slot;
+
+  // Keep the job's edge exponent for the group voxels
+  logic     [EDGE_W-1:0]             edge_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) edge_exp_r <= i_cfg.edge_exp;
+  end
 
   ty_kvc_group u_group (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (clear),
+      .i_edge_exp  (edge_exp_r),
       .i_exp_valid (i_exp_valid),
       .o_exp_ready (exp_ready),
       .i_exp       (i_exp),
@@ -127,15 +135,26 @@ module ty_kvc
   );
 
   // Tags and slot state
-  logic      [          1:0] miss_valid;
-  fill_req_t [          1:0] miss;
-  logic      [          1:0] miss_room;
-  logic                      coord_done_valid;
-  logic      [   SLOT_W-1:0] coord_done_slot;
-  logic                      kv_done_valid;
-  logic      [   SLOT_W-1:0] kv_done_slot;
-  logic      [KVC_SLOTS-1:0] coord_ready;
-  logic      [KVC_SLOTS-1:0] kv_ready;
+  logic       [          1:0]               miss_valid;
+  fill_req_t  [          1:0]               miss;
+  logic       [          1:0]               miss_room;
+  logic                                     coord_done_valid;
+  logic       [   SLOT_W-1:0]               coord_done_slot;
+  logic                                     kv_done_valid;
+  logic       [   SLOT_W-1:0]               kv_done_slot;
+  logic       [KVC_SLOTS-1:0]               coord_ready;
+  logic       [KVC_SLOTS-1:0]               kv_ready;
+
+  // Slot events and distance classes
+  logic       [KVC_SLOTS-1:0][ CLASS_W-1:0] slot_class;
+  logic                                     ref_valid;
+  voxel_key_t                               ref_voxel;
+  logic       [          1:0]               take_valid;
+  logic       [          1:0][  SLOT_W-1:0] take_slot;
+  logic       [          1:0]               alloc_valid;
+  logic       [          1:0][  SLOT_W-1:0] alloc_slot;
+  logic       [          1:0][OFFSET_W-1:0] alloc_off;
+  logic       [KVC_SLOTS-1:0]               tag_valid;
 
   ty_kvc_tags u_tags (
       .i_clk             (i_clk),
@@ -156,7 +175,33 @@ module ty_kvc
       .i_kv_done_valid   (kv_done_valid),
       .i_kv_done_slot    (kv_done_slot),
       .o_coord_ready     (coord_ready),
-      .o_kv_ready        (kv_ready)
+      .o_kv_ready        (kv_ready),
+      .i_class           (slot_class),
+      .o_ref_valid       (ref_valid),
+      .o_ref_voxel       (ref_voxel),
+      .o_take_valid      (take_valid),
+      .o_take_slot       (take_slot),
+      .o_alloc_valid     (alloc_valid),
+      .o_alloc_slot      (alloc_slot),
+      .o_alloc_off       (alloc_off),
+      .o_tag_valid       (tag_valid)
+  );
+
+  // Next-use distance classes
+  ty_kvc_class u_class (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_ref_valid  (ref_valid),
+      .i_ref_voxel  (ref_voxel),
+      .i_take_valid (take_valid),
+      .i_take_slot  (take_slot),
+      .i_alloc_valid(alloc_valid),
+      .i_alloc_slot (alloc_slot),
+      .i_alloc_off  (alloc_off),
+      .i_alloc_voxel(ref_voxel),
+      .i_tag_valid  (tag_valid),
+      .o_class      (slot_class)
   );
 
   // Fills

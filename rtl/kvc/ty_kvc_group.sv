@@ -7,6 +7,7 @@ module ty_kvc_group
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
+    input logic [EDGE_W-1:0] i_edge_exp,
 
     input  logic       i_exp_valid,
     output logic       o_exp_ready,
@@ -43,6 +44,7 @@ module ty_kvc_group
 
   typedef struct packed {
     group_t                  group;
+    voxel_key_t              voxel;
     list_row_idx_t           start;
     logic [GROUP_ROWS_W-1:0] rows;
   } pending_t;
@@ -99,6 +101,9 @@ module ty_kvc_group
   // Groups waiting for their page entries
 
   assign pend_new.group = group_wr_r;
+  assign pend_new.voxel.x = i_exp.query.x >>> i_edge_exp;
+  assign pend_new.voxel.y = i_exp.query.y >>> i_edge_exp;
+  assign pend_new.voxel.z = i_exp.query.z >>> i_edge_exp;
   assign pend_new.start = row_wr_r;
   assign pend_new.rows = new_rows;
 
@@ -126,6 +131,7 @@ module ty_kvc_group
   assign o_look.pair  = i_page;
   assign o_look.row   = pend_head.start + list_row_idx_t'(page_beat_r);
   assign o_look.group = pend_head.group;
+  assign o_look.voxel = pend_head.voxel;
   assign pend_pop     = o_look_valid && i_look_ready && page_beat_r == pend_head.rows - 1'b1;
 
   always_ff @(posedge i_clk) begin

@@ -8,11 +8,12 @@ module ty_kvc_lru
     input logic i_rst_n,
     input logic i_clear,
 
-    input logic [1:0]                i_take_valid,
-    input logic [1:0][   SLOT_W-1:0] i_take_slot,
-    input logic [1:0][KVC_SLOTS-1:0] i_take_hit,
-    input logic [2:0]                i_append_valid,
-    input logic [2:0][   SLOT_W-1:0] i_append_slot,
+    input logic [          1:0]                i_take_valid,
+    input logic [          1:0][   SLOT_W-1:0] i_take_slot,
+    input logic [          1:0][KVC_SLOTS-1:0] i_take_hit,
+    input logic [          2:0]                i_append_valid,
+    input logic [          2:0][   SLOT_W-1:0] i_append_slot,
+    input logic [KVC_SLOTS-1:0][  CLASS_W-1:0] i_class,
 
     output logic                             o_unlink_room,
     output logic [    FRONT-1:0]             o_front_valid,
@@ -81,38 +82,60 @@ module ty_kvc_lru
   node_vec_t               last_hot;
   slot_vec_t               first_hot;
 
+  // Victim hint: best slot of each span of slots, then of the spans
+  typedef struct packed {
+    logic               valid;
+    logic [CLASS_W-1:0] rank;
+    slot_t              slot;
+  } bid_t;
+
+  bid_t      [HINT_GROUPS-1:0] span_best;
+  bid_t      [HINT_GROUPS-1:0] span_r;
+  logic      [HINT_GROUPS-1:0] span_valid_r;
+  bid_t                        hint;
+  logic                        hint_valid_r;
+  slot_t                       hint_slot_r;
+  slot_vec_t                   hint_hot_r;
+  logic                        hint_ok;
+  node_t                       pop_node;
+  slot_vec_t                   pop_hot;
+
   // Removal
-  node_t                   head;
-  logic                    pop;
-  logic                    pop_keep;
-  logic                    rm_valid;
-  node_t                   rm_node;
-  slot_vec_t               rm_hot;
-  node_t                   rm_prev;
-  node_t                   rm_next;
-  logic                    rm_was_head;
-  logic                    rm_was_tail;
-  node_vec_t               rm_before;
-  node_vec_t               rm_after;
+  node_t                       head;
+  logic                        pop;
+  logic                        pop_keep;
+  logic                        rm_valid;
+  node_t                       rm_node;
+  slot_vec_t                   rm_hot;
+  node_t                       rm_prev;
+  node_t                       rm_next;
+  logic                        rm_was_head;
+  logic                        rm_was_tail;
+  node_vec_t                   rm_before;
+  node_vec_t                   rm_after;
 
   // List after the removal, before the appends
-  node_t                   next_kept           [NODES];
-  node_vec_t               prev_late;
-  node_vec_t               tail_kept_hot;
-  slot_vec_t               head_kept_hot;
-  logic                    empty_kept;
+  node_t                       next_kept     [NODES];
+  node_vec_t                   prev_late;
+  node_vec_t                   tail_kept_hot;
+  slot_vec_t                   head_kept_hot;
+  logic                        empty_kept;
 
   // Stage the next unlink in a register, one a cycle from the two queues
   assign unlink_any = |unlink_valid;
   assign unlink_pick = unlink_valid[1] && (unlink_pick_r || !unlink_valid[0]);
   assign unlink_pop = {unlink_any && unlink_pick, unlink_any && !unlink_pick};
 
-  // Take one slot off the list a cycle: the staged unlink, else the head into a free front entry
+  // Take one slot off the list a cycle: the staged unlink, else the hint or the head into a
+  // free front entry
   assign head = next_r[SENTINEL];
   assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && !empty_r;
   assign rm_valid = unlink_next_valid_r || pop;
-  assign rm_node = unlink_next_valid_r ? {1'b0, unlink_next_r} : head;
-  assign rm_hot = ({KVC_SLOTS{unlink_next_valid_r}} & unlink_hot_r) | ({KVC_SLOTS{pop}} & head_hot_r);
+  assign hint_ok = hint_valid_r && |(hint_hot_r & listed_r & linked_r);
+  assign pop_node = hint_ok ? {1'b0, hint_slot_r} : head;
+  assign pop_hot = hint_ok ? hint_hot_r : head_hot_r;
+  assign rm_node = unlink_next_valid_r ? {1'b0, unlink_next_r} : pop_node;
+  assign rm_hot = ({KVC_SLOTS{unlink_next_valid_r}} & unlink_hot_r) | ({KVC_SLOTS{pop}} & pop_hot);
   assign rm_was_head = |(rm_hot & head_hot_r);
   assign rm_was_tail = |(rm_hot & tail_hot_r[KVC_SLOTS-1:0]);
 
@@ -211,7 +234,7 @@ module ty_kvc_lru
   // append valids come late.
   always_comb begin
     slot_vec_t listed_kept;
-    listed_kept = listed_r & ~({KVC_SLOTS{pop}} & head_hot_r);
+    listed_kept = listed_r & ~({KVC_SLOTS{pop}} & pop_hot);
     listed_nxt  = listed_kept;
     for (int k = 0; k < APPENDS; k++) begin
       if (i_append_valid[k]) listed_nxt[i_append_slot[k]] = 1'b1;
@@ -255,8 +278,8 @@ module ty_kvc_lru
                    && !(i_take_valid[0] && i_take_slot[0] == front_slot_r[f])
                    && !(i_take_valid[1] && i_take_slot[1] == front_slot_r[f]);
     end
-    pop_keep = pop && !(i_take_valid[0] && {1'b0, i_take_slot[0]} == head)
-                   && !(i_take_valid[1] && {1'b0, i_take_slot[1]} == head);
+    pop_keep = pop && !(i_take_valid[0] && {1'b0, i_take_slot[0]} == pop_node)
+                   && !(i_take_valid[1] && {1'b0, i_take_slot[1]} == pop_node);
     front_valid_nxt = '0;
     front_slot_nxt = front_slot_r;
     fill = 0;
@@ -269,8 +292,55 @@ module ty_kvc_lru
     end
     if (pop_keep) begin
       front_valid_nxt[fill] = 1'b1;
-      front_slot_nxt[fill]  = head[SLOT_W-1:0];
+      front_slot_nxt[fill]  = pop_node[SLOT_W-1:0];
     end
+  end
+
+  // Pick the highest class in each span among listed slots not removed this cycle, the lowest
+  // slot on a tie
+  always_comb begin
+    for (int g = 0; g < HINT_GROUPS; g++) begin
+      span_best[g] = '0;
+      for (int j = HINT_SPAN - 1; j >= 0; j--) begin
+        int unsigned s;
+        s = g * HINT_SPAN + j;
+        if (listed_r[s] && linked_r[s] && !rm_hot[s]
+            && (!span_best[g].valid || i_class[s] >= span_best[g].rank)) begin
+          span_best[g].valid = 1'b1;
+          span_best[g].rank  = i_class[s];
+          span_best[g].slot  = slot_t'(s);
+        end
+      end
+    end
+  end
+
+  // Reduce the spans, skipping a winner removed this cycle
+  always_comb begin
+    hint = '0;
+    for (int g = HINT_GROUPS - 1; g >= 0; g--) begin
+      if (span_valid_r[g] && !rm_hot[span_r[g].slot]
+          && (!hint.valid || span_r[g].rank >= hint.rank)) begin
+        hint.valid = 1'b1;
+        hint.rank  = span_r[g].rank;
+        hint.slot  = span_r[g].slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      span_valid_r <= '0;
+      hint_valid_r <= 1'b0;
+    end else begin
+      for (int g = 0; g < HINT_GROUPS; g++) span_valid_r[g] <= span_best[g].valid;
+      hint_valid_r <= hint.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < HINT_GROUPS; g++) span_r[g] <= span_best[g];
+    hint_slot_r <= hint.slot;
+    hint_hot_r  <= slot_vec_t'(1) << hint.slot;
   end
 
   // Pointers and membership; a clear links every slot in slot order
@@ -364,6 +434,9 @@ module ty_kvc_lru
   a_take_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     &i_take_valid |-> i_take_slot[0] != i_take_slot[1]);
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    pop |-> |(pop_hot & listed_r & linked_r));
   a_front_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front_valid_r[1] |-> front_valid_r[0]);
   a_front_distinct :

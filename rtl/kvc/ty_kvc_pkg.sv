@@ -11,6 +11,12 @@ package ty_kvc_pkg;
   localparam int unsigned FRONT = 2;
   localparam int unsigned UNLINK_DEPTH = 4;
 
+  // Next-use distance classes: bit lengths up to the cap, and one above it for no further use
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned CLASS_CAP = 14;
+  localparam int unsigned HINT_SPAN = KVC_SLOTS < 8 ? KVC_SLOTS : 8;
+  localparam int unsigned HINT_GROUPS = KVC_SLOTS / HINT_SPAN;
+
   // Cycles a gather waits on fill writes before new fills are held back
   localparam int unsigned GATHER_PATIENCE = 8;
   localparam int unsigned STARVE_W = $clog2(GATHER_PATIENCE + 1);
@@ -58,6 +64,7 @@ package ty_kvc_pkg;
   // Page pair on its way to the tag array
   typedef struct packed {
     page_pair_t            pair;
+    voxel_key_t            voxel;
     logic [LIST_ROW_W-1:0] row;
     logic [GROUP_W-1:0]    group;
   } lookup_t;

@@ -28,7 +28,17 @@ module ty_kvc_tags
     input logic [SLOT_W-1:0] i_kv_done_slot,
 
     output logic [KVC_SLOTS-1:0] o_coord_ready,
-    output logic [KVC_SLOTS-1:0] o_kv_ready
+    output logic [KVC_SLOTS-1:0] o_kv_ready,
+
+    input  logic       [KVC_SLOTS-1:0][ CLASS_W-1:0] i_class,
+    output logic                                     o_ref_valid,
+    output voxel_key_t                               o_ref_voxel,
+    output logic       [          1:0]               o_take_valid,
+    output logic       [          1:0][  SLOT_W-1:0] o_take_slot,
+    output logic       [          1:0]               o_alloc_valid,
+    output logic       [          1:0][  SLOT_W-1:0] o_alloc_slot,
+    output logic       [          1:0][OFFSET_W-1:0] o_alloc_off,
+    output logic       [KVC_SLOTS-1:0]               o_tag_valid
 );
 
   typedef logic [KVC_SLOTS-1:0] slot_vec_t;
@@ -86,6 +96,7 @@ module ty_kvc_tags
       .i_take_hit    (l1_hit_r),
       .i_append_valid(append),
       .i_append_slot (append_slot),
+      .i_class       (i_class),
       .o_unlink_room (unlink_room),
       .o_front_valid (front_valid),
       .o_front_slot  (front_slot),
@@ -253,6 +264,19 @@ module ty_kvc_tags
 
   assign o_coord_ready = coord_ready_r;
   assign o_kv_ready    = kv_ready_r;
+
+  // Slot events for the distance classes
+  assign o_ref_valid   = fire;
+  assign o_ref_voxel   = l1_r.voxel;
+  assign o_take_valid  = take;
+  assign o_take_slot   = slot;
+  assign o_alloc_valid = alloc;
+  assign o_alloc_slot  = victim;
+  assign o_tag_valid   = tag_valid_r;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) o_alloc_off[i] = l1_r.pair.ent[i].off;
+  end
 
 `ifndef SYNTHESIS
   // DR-01 and DR-03: a victim has no pin and no fill in flight
