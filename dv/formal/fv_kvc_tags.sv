@@ -15,7 +15,8 @@ module fv_kvc_tags
   input logic                           i_coord_done_valid,
   input logic     [SLOT_W-1:0]          i_coord_done_slot,
   input logic                           i_kv_done_valid,
-  input logic     [SLOT_W-1:0]          i_kv_done_slot
+  input logic     [SLOT_W-1:0]          i_kv_done_slot,
+  input logic     [KVC_SLOTS-1:0][CLASS_W-1:0] i_class
 );
 
   localparam int unsigned PIN_LIMIT = (1 << PIN_W) - 4;
@@ -50,7 +51,16 @@ module fv_kvc_tags
     .i_kv_done_valid   (i_kv_done_valid),
     .i_kv_done_slot    (i_kv_done_slot),
     .o_coord_ready     (coord_ready),
-    .o_kv_ready        (kv_ready)
+    .o_kv_ready        (kv_ready),
+    .i_class           (i_class),
+    .o_ref_valid       (),
+    .o_ref_voxel       (),
+    .o_take_valid      (),
+    .o_take_slot       (),
+    .o_alloc_valid     (),
+    .o_alloc_slot      (),
+    .o_alloc_off       (),
+    .o_tag_valid       ()
   );
 
   // Start in reset

@@ -11,7 +11,8 @@ module fv_lru
   input logic [1:0][SLOT_W-1:0]    i_take_slot,
   input logic [1:0]                i_take_is_hit,
   input logic [2:0]                i_append_valid,
-  input logic [2:0][SLOT_W-1:0]    i_append_slot
+  input logic [2:0][SLOT_W-1:0]    i_append_slot,
+  input logic [KVC_SLOTS-1:0][CLASS_W-1:0] i_class
 );
 
   typedef logic [KVC_SLOTS-1:0] slot_vec_t;
@@ -39,6 +40,7 @@ module fv_lru
     .i_take_hit    (take_hit),
     .i_append_valid(i_append_valid),
     .i_append_slot (i_append_slot),
+    .i_class       (i_class),
     .o_unlink_room (unlink_room),
     .o_front_valid (front_valid),
     .o_front_slot  (front_slot),
