@@ -188,8 +188,8 @@ Test plan
        attn_minimal (both 0)
    * - Targets
      - target_rate (lidar sweep) and target_rate_sweep, target_rate_ground,
-       target_rate_boxes, target_rate_cluster, target_rate_sparse for the
-       query rate and page fetches at k = 16. target_mac (ground plane) and
+       target_rate_boxes, target_rate_cluster, target_rate_cluster_all,
+       target_rate_sparse for the query rate and page fetches at k = 16. target_mac (ground plane) and
        target_mac_sweep, target_mac_ground, target_mac_boxes,
        target_mac_cluster for MAC lane use at k = 32. accuracy (boxes) and
        accuracy_sweep, accuracy_ground, accuracy_boxes, accuracy_cluster for
@@ -250,6 +250,9 @@ the rate target.
      - two cubes of 8 x 8 x 8 voxels filled at about 20 points a voxel and
        thinned, so every voxel holds 8 points, edge exponent 5
      - 3,456 points in the interior voxels, which see 27 full voxels
+   * - cluster_all
+     - the cluster scene
+     - every point (8,190), so border voxels see fewer than 27 full voxels
    * - sparse
      - ground plane of 5,000 points on 1,000 x 1,000 units
      - 1,200, one for every four points
