@@ -25,6 +25,7 @@ module ty_kvc_class
   localparam int unsigned CODE_W = 3 * UCOORD_W;
   localparam int unsigned NEAR_W = CLASS_CAP;
   localparam int unsigned STAGES = 3;
+  localparam int unsigned OFFSET_SPAN = 1 << OFFSET_W;
 
   typedef logic [UCOORD_W-1:0] ucoord_t;
   typedef logic [CODE_W-1:0] code_t;
@@ -70,34 +71,34 @@ module ty_kvc_class
   endfunction
 
   // Slot state
-  uvoxel_t                             voxel_r       [KVC_SLOTS];
-  logic    [CLASS_W-1:0]               class_r       [KVC_SLOTS];
-  code_t                               ref_r;
+  uvoxel_t [  KVC_SLOTS-1:0]               voxel_r;
+  logic    [    CLASS_W-1:0]               class_r       [KVC_SLOTS];
+  code_t                                   ref_r;
 
   // Allocations wait one cycle for the neighbor offset to be added
-  logic    [        1:0]               alloc_valid_r;
-  slot_t   [        1:0]               alloc_slot_r;
-  logic    [        1:0][OFFSET_W-1:0] alloc_off_r;
-  uvoxel_t                             alloc_voxel_r;
-  logic    [OFFSETS-1:0][         2:0] delta_up;
-  logic    [OFFSETS-1:0][         2:0] delta_down;
+  logic    [            1:0]               alloc_valid_r;
+  slot_t   [            1:0]               alloc_slot_r;
+  logic    [            1:0][OFFSET_W-1:0] alloc_off_r;
+  uvoxel_t                                 alloc_voxel_r;
+  logic    [OFFSET_SPAN-1:0][         2:0] delta_up;
+  logic    [OFFSET_SPAN-1:0][         2:0] delta_down;
 
   // Sweep stages
-  slot_t                               sweep_slot_r;
-  logic    [ STAGES-1:0]               stage_valid_r;
-  slot_t   [ STAGES-1:0]               stage_slot_r;
-  logic    [ STAGES-1:0]               stage_known_r;
-  uvoxel_t                             center_r;
-  code_t                               ref_1_r;
-  ucoord_t [        2:0][         2:0] axis_r;
-  logic    [        2:0][         2:0] axis_in_r;
-  code_t                               ref_2_r;
-  logic    [OFFSETS-1:0][ CLASS_W-1:0] length_r;
-  logic    [ STAGES-1:0]               stage_kill;
-  logic    [OFFSETS-1:0][ CLASS_W-1:0] length_nxt;
-  logic    [CLASS_W-1:0]               nearest;
-  uvoxel_t                             ref_voxel;
-  logic                                read_kill;
+  slot_t                                   sweep_slot_r;
+  logic    [     STAGES-1:0]               stage_valid_r;
+  slot_t   [     STAGES-1:0]               stage_slot_r;
+  logic    [     STAGES-1:0]               stage_known_r;
+  uvoxel_t                                 center_r;
+  code_t                                   ref_1_r;
+  ucoord_t [            2:0][         2:0] axis_r;
+  logic    [            2:0][         2:0] axis_in_r;
+  code_t                                   ref_2_r;
+  logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_r;
+  logic    [     STAGES-1:0]               stage_kill;
+  logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_nxt;
+  logic    [    CLASS_W-1:0]               nearest;
+  uvoxel_t                                 ref_voxel;
+  logic                                    read_kill;
 
   // Load the reference with each pair that leaves the decision stage
   assign ref_voxel = unsigned_of(i_ref_voxel);
@@ -125,10 +126,11 @@ module ty_kvc_class
     alloc_voxel_r <= unsigned_of(i_alloc_voxel);
   end
 
-  for (genvar o = 0; o < OFFSETS; o++) begin : g_delta
+  // Offsets past the last one never arrive, and their entries are zero
+  for (genvar o = 0; o < OFFSET_SPAN; o++) begin : g_delta
     for (genvar a = 0; a < 3; a++) begin : g_axis
-      assign delta_up[o][a]   = delta_of(o, a) == 2'sd1;
-      assign delta_down[o][a] = delta_of(o, a) == -2'sd1;
+      assign delta_up[o][a]   = o < OFFSETS && delta_of(o, a) == 2'sd1;
+      assign delta_down[o][a] = o < OFFSETS && delta_of(o, a) == -2'sd1;
     end
   end
 
