@@ -89,18 +89,22 @@ constraints. The tools behind each step are listed in tools/README.rst.
 ## Measured results
 
 The performance targets are measured at the top level from the performance
-counters on four scenes, each thinned to at most 8 points a voxel, with every
-point a query in Morton order. The cluster scene is two solid cubes of
-8 x 8 x 8 voxels of 8 points, where 96 % of queries see 216 candidates.
+counters on four scenes, each thinned to at most 8 points a voxel, with the
+queries in Morton order. Every point is a query, except in
+target_rate_cluster and target_mac_cluster, which query 3,456 points in the
+interior voxels of the cluster scene. The cluster scene is two solid cubes of
+8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
+candidates. target_rate_cluster_all queries every point of the same scene.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.71 | 1.12 | 77.7 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.42 | 1.14 | 96.7 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.37 | 1.03 | 96.4 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters | 23.44 (missed) | 1.96 (missed) | 85.4 % | target_rate_cluster, target_mac_cluster |
-| Sweep (rate) and ground (MAC), the first target tests | 14.71 | 1.07 | 81.2 % | target_rate, target_mac |
-| Ground, one query for four points | 22.64 (missed) | 1.14 | | target_rate_sparse |
+| Lidar sweep | 11.54 | 1.00 | 80.3 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.27 | 1.02 | 96.9 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.35 | 1.00 | 96.4 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 20.26 (missed) | 1.45 | 88.8 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.80 | 1.57 (missed) | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.70 | 1.00 | 87.3 % | target_rate, target_mac |
+| Ground, one query for four points | 20.94 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -127,13 +131,22 @@ point a query in Morton order. The cluster scene is two solid cubes of
 
 ## Known issues
 
-- The dense-cluster scene misses the query rate (23.44 cycles a query) and
-  the page-fetch ratio (1.96). Morton order comes back to a voxel's page
-  after the 128-page cache has turned over, and the refetches keep the read
-  port busy. A least-recently-used model outside the design gives the same
-  fetch count, and even the best possible replacement order gives 1.27, which
-  would still need about 17 read beats a query on this scene. The test
-  target_rate_cluster is a listed known failure.
+- The dense-cluster scene with interior queries (target_rate_cluster) misses
+  the query rate at 20.26 cycles a query. The cache fetches 1.45 times the
+  distinct pages, and at that ratio the read port must carry 16.9 beats a
+  query (12.3 with every page fetched once). The read port meets 16 cycles a
+  query only below a ratio of 1.36, and the replacement model's best
+  possible order gives 1.34. The test is a listed known failure.
+- With every point of the cluster scene a query (target_rate_cluster_all),
+  the cache fetches 1.57 times the distinct pages against the target of
+  1.5. The query rate holds at 13.80 cycles a query, because at that ratio
+  the read port carries only 8.9 beats a query (6.5 with every page fetched
+  once). The replacement model predicts 1.54 for the distance classes and
+  1.43 for the best possible order. The test is a listed known failure.
+- The cache's distance classes and victim hint (ty_kvc_class and the hint
+  stages of ty_kvc_lru) have not yet been timed at the slow corner or laid
+  out, and the cache's unit tests and mutant rows have not been run on them.
+  The figures of the units' layouts below are of the release RTL.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
   read port cannot carry 16 cycles a query. The test is a listed known
