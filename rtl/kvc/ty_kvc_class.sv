@@ -24,7 +24,8 @@ module ty_kvc_class
   localparam int unsigned UCOORD_W = COORD_W;
   localparam int unsigned CODE_W = 3 * UCOORD_W;
   localparam int unsigned NEAR_W = CLASS_CAP;
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned LINES = OFFSETS / 3;
   localparam int unsigned OFFSET_SPAN = 1 << OFFSET_W;
 
   typedef logic [UCOORD_W-1:0] ucoord_t;
@@ -94,6 +95,7 @@ module ty_kvc_class
   logic    [            2:0][         2:0] axis_in_r;
   code_t                                   ref_2_r;
   logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_r;
+  logic    [      LINES-1:0][ CLASS_W-1:0] line_r;
   logic    [     STAGES-1:0]               stage_kill;
   logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_nxt;
   logic    [    CLASS_W-1:0]               nearest;
@@ -169,6 +171,7 @@ module ty_kvc_class
       stage_valid_r[0] <= !read_kill;
       stage_valid_r[1] <= stage_valid_r[0] && !stage_kill[0];
       stage_valid_r[2] <= stage_valid_r[1] && !stage_kill[1];
+      stage_valid_r[3] <= stage_valid_r[2] && !stage_kill[2];
     end
   end
 
@@ -181,6 +184,8 @@ module ty_kvc_class
     stage_known_r[1] <= stage_known_r[0];
     stage_slot_r[2]  <= stage_slot_r[1];
     stage_known_r[2] <= stage_known_r[1];
+    stage_slot_r[3]  <= stage_slot_r[2];
+    stage_known_r[3] <= stage_known_r[2];
   end
 
   // Stage 2: one below, the voxel and one above on each axis, flagged inside the grid
@@ -217,10 +222,21 @@ module ty_kvc_class
 
   always_ff @(posedge i_clk) length_r <= length_nxt;
 
-  // Stage 4: the nearest next use sets the class
+  // Stage 4: the nearest of each x line of three neighbors
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LINES; l++) begin
+      logic [CLASS_W-1:0] low;
+      low = length_r[3*l];
+      if (length_r[3*l+1] < low) low = length_r[3*l+1];
+      if (length_r[3*l+2] < low) low = length_r[3*l+2];
+      line_r[l] <= low;
+    end
+  end
+
+  // Stage 5: the nearest next use over the lines sets the class
   always_comb begin
     nearest = CLASS_W'(CLASS_CAP + 1);
-    for (int o = 0; o < OFFSETS; o++) if (length_r[o] < nearest) nearest = length_r[o];
+    for (int l = 0; l < LINES; l++) if (line_r[l] < nearest) nearest = line_r[l];
   end
 
   always_ff @(posedge i_clk) begin
@@ -231,8 +247,8 @@ module ty_kvc_class
         if ((i_take_valid[0] && i_take_slot[0] == slot_t'(s))
             || (i_take_valid[1] && i_take_slot[1] == slot_t'(s))) begin
           class_r[s] <= '0;
-        end else if (stage_valid_r[2] && !stage_kill[2] && stage_slot_r[2] == slot_t'(s)) begin
-          class_r[s] <= stage_known_r[2] ? nearest : CLASS_W'(CLASS_CAP + 1);
+        end else if (stage_valid_r[3] && !stage_kill[3] && stage_slot_r[3] == slot_t'(s)) begin
+          class_r[s] <= stage_known_r[3] ? nearest : CLASS_W'(CLASS_CAP + 1);
         end
       end
     end

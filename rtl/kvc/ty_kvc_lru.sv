@@ -92,7 +92,10 @@ module ty_kvc_lru
   bid_t      [HINT_GROUPS-1:0] span_best;
   bid_t      [HINT_GROUPS-1:0] span_r;
   logic      [HINT_GROUPS-1:0] span_valid_r;
-  bid_t                        hint;
+  logic                        rm_valid_r;
+  slot_t                       rm_slot_r;
+  logic                        hint_valid;
+  slot_t                       hint_slot;
   logic                        hint_valid_r;
   slot_t                       hint_slot_r;
   slot_vec_t                   hint_hot_r;
@@ -296,51 +299,58 @@ module ty_kvc_lru
     end
   end
 
-  // Pick the highest class in each span among listed slots not removed this cycle, the lowest
-  // slot on a tie
+  // Keep the better of two bids; the first one wins a tie, so the lower slot goes first
+  function automatic bid_t better(bid_t first, bid_t second);
+    return (first.valid && (!second.valid || first.rank >= second.rank)) ? first : second;
+  endfunction
+
+  // Pick the highest class in each span of listed slots, through a balanced tree
   always_comb begin
     for (int g = 0; g < HINT_GROUPS; g++) begin
-      span_best[g] = '0;
-      for (int j = HINT_SPAN - 1; j >= 0; j--) begin
-        int unsigned s;
-        s = g * HINT_SPAN + j;
-        if (listed_r[s] && linked_r[s] && !rm_hot[s]
-            && (!span_best[g].valid || i_class[s] >= span_best[g].rank)) begin
-          span_best[g].valid = 1'b1;
-          span_best[g].rank  = i_class[s];
-          span_best[g].slot  = slot_t'(s);
-        end
+      bid_t level[HINT_SPAN];
+      for (int j = 0; j < HINT_SPAN; j++) begin
+        level[j].valid = listed_r[g*HINT_SPAN+j] && linked_r[g*HINT_SPAN+j];
+        level[j].rank  = i_class[g*HINT_SPAN+j];
+        level[j].slot  = slot_t'(g * HINT_SPAN + j);
       end
+      for (int width = HINT_SPAN / 2; width >= 1; width = width / 2) begin
+        for (int j = 0; j < width; j++) level[j] = better(level[2*j], level[2*j+1]);
+      end
+      span_best[g] = level[0];
     end
   end
 
-  // Reduce the spans, skipping a winner removed this cycle
+  // Reduce the spans, dropping a winner that left the list in the cycle before
   always_comb begin
-    hint = '0;
-    for (int g = HINT_GROUPS - 1; g >= 0; g--) begin
-      if (span_valid_r[g] && !rm_hot[span_r[g].slot]
-          && (!hint.valid || span_r[g].rank >= hint.rank)) begin
-        hint.valid = 1'b1;
-        hint.rank  = span_r[g].rank;
-        hint.slot  = span_r[g].slot;
-      end
+    bid_t level[HINT_GROUPS];
+    for (int g = 0; g < HINT_GROUPS; g++) begin
+      level[g] = span_r[g];
+      level[g].valid = span_valid_r[g] && !(rm_valid_r && rm_slot_r == span_r[g].slot);
     end
+    for (int width = HINT_GROUPS / 2; width >= 1; width = width / 2) begin
+      for (int g = 0; g < width; g++) level[g] = better(level[2*g], level[2*g+1]);
+    end
+    hint_valid = level[0].valid;
+    hint_slot  = level[0].slot;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       span_valid_r <= '0;
       hint_valid_r <= 1'b0;
+      rm_valid_r   <= 1'b0;
     end else begin
+      rm_valid_r <= rm_valid;
       for (int g = 0; g < HINT_GROUPS; g++) span_valid_r[g] <= span_best[g].valid;
-      hint_valid_r <= hint.valid;
+      hint_valid_r <= hint_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < HINT_GROUPS; g++) span_r[g] <= span_best[g];
-    hint_slot_r <= hint.slot;
-    hint_hot_r  <= slot_vec_t'(1) << hint.slot;
+    rm_slot_r   <= rm_node[SLOT_W-1:0];
+    hint_slot_r <= hint_slot;
+    hint_hot_r  <= slot_vec_t'(1) << hint_slot;
   end
 
   // Pointers and membership; a clear links every slot in slot order
