@@ -132,7 +132,9 @@ module ty_kvc_lru
   // Take one slot off the list a cycle: the staged unlink, else the hint or the head into a
   // free front entry
   assign head = next_r[SENTINEL];
-  assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && !empty_r;
+  // Wait a cycle for a fresh hint rather than move the head, unless no front entry is left
+  assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && !empty_r
+            && (hint_ok || !front_valid_r[0]);
   assign rm_valid = unlink_next_valid_r || pop;
   assign hint_ok = hint_valid_r && |(hint_hot_r & listed_r & linked_r);
   assign pop_node = hint_ok ? {1'b0, hint_slot_r} : head;
