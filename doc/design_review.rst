@@ -311,3 +311,108 @@ alone. Each finding is settled below.
        rather than from a latency sum.
      - target_rate_ground, target_rate_boxes (make test)
 
+
+Replacement review
+------------------
+
+The victim choice by next-use distance class changed the cache's
+architecture. A reviewer who had only the requirements and the cache's
+description worked same-cycle meetings on one slot, clears and the timing of
+each new stage through it, without the RTL or the model. Each finding was
+then checked against the RTL. The RTL already handled the same-cycle cases
+(DR-28 to DR-31), and the description now states them. The two timing
+findings were confirmed by synthesis and fixed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-28
+     - A lookup hits a listed slot in the cycle that the slot is moved to a
+       front entry. The slot would sit in a front entry with a pin, and its
+       queued unlink would rewrite stale links.
+     - Data corruption (description)
+     - None needed in the design. The move is not written into the front
+       entry when a lane takes the same slot, and no unlink is queued for a
+       slot that leaves the list in that cycle. The description now says so.
+     - Formal proofs lru and kvc_tags (make formal), unbounded at 4 slots
+       with the distance classes as free inputs, so the hint can name any
+       slot. Cache unit test (kvc, kvc_s7, kvc_s11)
+   * - DR-29
+     - The hint names the tail in a cycle with a staged append, and the
+       append chains behind the removed tail.
+     - Data corruption (description)
+     - None needed in the design. Removing any slot, the tail included, uses
+       the link update of an unlink, which chains the staged appends behind
+       the removed slot's predecessor. The description now says so.
+     - Formal proofs lru and kvc_tags (h_shape), lru_8 bounded at depth 10
+   * - DR-30
+     - A lookup hits a slot in the cycle after its append was requested,
+       before it is linked, and no unlink is queued.
+     - Data corruption (description)
+     - None needed in the design. A slot counts as listed from the cycle its
+       append is requested, so the hit queues an unlink that leaves after the
+       link. A release and a pin of one slot in one cycle leave the count
+       above zero and append nothing. The description now says so.
+     - Formal proof kvc_tags (p_append_once, p_free_exact)
+   * - DR-31
+     - A lane hits the slot in a front entry while the other lane allocates
+       that entry.
+     - Data corruption (description)
+     - None needed in the design. A hit drops the front entry and a lane
+       never allocates the entry the other lane hits. The description now
+       says so.
+     - Formal proof kvc_tags (p_victims_distinct, p_lanes_distinct,
+       p_victim_free)
+   * - DR-32
+     - The hint stages masked the slot moved in their own cycle, which
+       depends on the check at use, and stage 2 took four compare levels.
+     - Timing failure
+     - Stage 1 reads only registered state through a balanced tree, and
+       stage 2 drops the slot moved in the cycle before. The check at use
+       covers a slot moved since. Synthesis of the first RTL (make synth
+       UNIT=ty_kvc) missed by 188.8 ps on this path. With the stale hint
+       rejected every other cycle, moving the head instead raised the fetch
+       ratios to 1.63 and 1.77 in the two cluster tests, so the head is now
+       moved only when both front entries are empty.
+     - make synth UNIT=ty_kvc, and the formal proofs above
+   * - DR-33
+     - The 27-way minimum of the sweep in one stage after the lengths.
+     - Timing failure
+     - A stage takes the minimum of each line of three codes, and the write
+       stage takes the minimum of nine. Synthesis of the first RTL missed by
+       127.2 ps on the single-stage minimum.
+     - make synth UNIT=ty_kvc
+   * - DR-34
+     - The every-point cluster test fetches 1.54 times the distinct pages in
+       the model, above the target, and the model's pin window and lag were
+       not stated. The release-order figures of the model and design
+       differed without comment.
+     - Missed target
+     - None in the design beyond the two attempts made. The description
+       gives the model's assumptions, the fetch counts behind 1.96 and 1.97,
+       and the design's figures, and the miss is a listed known issue.
+     - target_rate_cluster_all (make test), a listed known failure at 1.57
+   * - DR-35
+     - It was not said what a clear or reset does to the hint and sweep
+       stages, or which wins when a clear meets a move.
+     - Unclear description
+     - None needed in the design. A clear or reset empties both stage valids
+       and wins over every move, hit and append. The description now says so.
+     - Cache unit test with flush and reset in mid-traffic, attn_split,
+       reset_fills
+   * - DR-36
+     - The sweep's drop rule left out a hit or allocation in the cycle the
+       voxel is read, and the write's priority was not given.
+     - Unclear description
+     - None needed in the design. A result is dropped on a hit or
+       allocation of its slot from the read to the write, including the
+       cycle that writes the voxel, and a hit or allocation in the write
+       cycle wins. The description now says so.
+     - target_rate_cluster and target_rate_cluster_all (make test) measure
+       the fetches that depend on it. No test checks the classes directly
