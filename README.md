@@ -98,13 +98,13 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.54 | 1.00 | 80.3 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.27 | 1.02 | 96.9 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.35 | 1.00 | 96.4 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 20.26 (missed) | 1.45 | 88.8 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.80 | 1.57 (missed) | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.70 | 1.00 | 87.3 % | target_rate, target_mac |
-| Ground, one query for four points | 20.94 (missed) | 1.05 | | target_rate_sparse |
+| Lidar sweep | 11.53 | 1.00 | 80.1 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.25 | 1.02 | 97.0 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.38 | 1.00 | 96.4 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 20.25 (missed) | 1.45 | 88.8 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.73 | 1.57 (missed) | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.72 | 1.00 | 86.4 % | target_rate, target_mac |
+| Ground, one query for four points | 20.99 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -132,21 +132,22 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 20.26 cycles a query. The cache fetches 1.45 times the
+  the query rate at 20.25 cycles a query. The cache fetches 1.45 times the
   distinct pages, and at that ratio the read port must carry 16.9 beats a
   query (12.3 with every page fetched once). The read port meets 16 cycles a
   query only below a ratio of 1.36, and the replacement model's best
   possible order gives 1.34. The test is a listed known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
   the cache fetches 1.57 times the distinct pages against the target of
-  1.5. The query rate holds at 13.80 cycles a query, because at that ratio
+  1.5. The query rate holds at 13.73 cycles a query, because at that ratio
   the read port carries only 8.9 beats a query (6.5 with every page fetched
   once). The replacement model predicts 1.54 for the distance classes and
   1.43 for the best possible order. The test is a listed known failure.
 - The cache's distance classes and victim hint (ty_kvc_class and the hint
-  stages of ty_kvc_lru) have not yet been timed at the slow corner or laid
-  out, and the cache's unit tests and mutant rows have not been run on them.
-  The figures of the units' layouts below are of the release RTL.
+  stages of ty_kvc_lru) were synthesized alone at the slow corner
+  (make synth UNIT=ty_kvc, +58.1 ps, +14.7 ps after the layout estimate) but
+  not laid out, and the whole design was not synthesized again. The layout
+  figures in syn/README.rst are of the release RTL.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
   read port cannot carry 16 cycles a query. The test is a listed known
