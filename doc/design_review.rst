@@ -312,16 +312,6 @@ alone. Each finding is settled below.
      - target_rate_ground, target_rate_boxes (make test)
 
 
-<<<<<<< HEAD
-Tychy-LHR review
-----------------
-
-The plan of Tychy-LHR was reviewed before design work by a reviewer who had
-only the requirements and the plan. Each finding is a concrete failing case,
-and the plan was fixed as shown. The last column names the tests that cover
-the case, unit testbenches under ``dv/lhr/unit`` and top-level tests of
-``dv/lhr/tests/tests.txt``, all run by ``make test``.
-=======
 Replacement review
 ------------------
 
@@ -332,7 +322,6 @@ each new stage through it, without the RTL or the model. Each finding was
 then checked against the RTL. The RTL already handled the same-cycle cases
 (DR-28 to DR-31), and the description now states them. The two timing
 findings were confirmed by synthesis and fixed in the RTL.
->>>>>>> kvc-policy
 
 .. list-table::
    :header-rows: 1
@@ -343,50 +332,6 @@ findings were confirmed by synthesis and fixed in the RTL.
      - Severity
      - Fix
      - Covered by
-<<<<<<< HEAD
-   * - LHR-01
-     - An event on word 0 arrives in the cycle before a COLUMN beat. The
-       buffer goes FULL and the pass reads word 0 before the increment is
-       written, so the count is lost, and the late write can land after the
-       pass's zero and leave the freed buffer dirty.
-     - Data corruption
-     - A buffer changes hands only when the pipelines that touch it have
-       drained, and forwarding matches the buffer as well as the word.
-     - Histogram unit test (hand-over with the last increments on the first
-       words of each lane) and last_event
-   * - LHR-02
-     - A burst gets SLVERR while later bursts are outstanding. Its response
-       still counts, so its eight slots, unwritten, are published and
-       column-done fires.
-     - Data corruption
-     - The write index moves only over OKAY responses and freezes at the
-       first other response. The frozen index is reported with the error.
-     - bus_error_column, bus_error_burst, bus_error_exokay
-   * - LHR-03
-     - The ring fills, a run of columns drops, the reader catches up
-       briefly, and a second run drops before the first has been reported.
-       One pending drop record cannot hold both.
-     - Lost error report
-     - Each column record gives the number of columns dropped just before
-       its column, carried in that buffer's metadata.
-     - ring_full, short_columns, drop_saturate
-   * - LHR-04
-     - ENABLE is cleared with bursts outstanding, a response comes back
-       SLVERR while the block drains, and the later ENABLE leaves the block
-       halted, discarding all events.
-     - Hang
-     - Setting ENABLE leaves the halt and starts afresh.
-     - bus_error_drain
-   * - LHR-05
-     - Pulses of sigma 0.1 to 0.2 bin put nearly all photons in one bin, and
-       the parabola puts only 57 to 80 % of ranges within 1/4 bin with no
-       noise at all.
-     - Unmeetable target
-     - The detection target and the scenes state Gaussian pulses of sigma
-       0.5 to 2 bins.
-     - scene_boxes (0.5), scene_walls_narrow (0.75), scene_ground (1),
-       scene_boxes_wide (1.5) and scene_walls (2)
-=======
    * - DR-28
      - A lookup hits a listed slot in the cycle that the slot is moved to a
        front entry. The slot would sit in a front entry with a pin, and its
@@ -471,4 +416,65 @@ findings were confirmed by synthesis and fixed in the RTL.
        cycle wins. The description now says so.
      - target_rate_cluster and target_rate_cluster_all (make test) measure
        the fetches that depend on it. No test checks the classes directly
->>>>>>> kvc-policy
+
+
+Tychy-LHR review
+----------------
+
+The plan of Tychy-LHR was reviewed before design work by a reviewer who had
+only the requirements and the plan. Each finding is a concrete failing case,
+and the plan was fixed as shown. The last column names the tests that cover
+the case, unit testbenches under ``dv/lhr/unit`` and top-level tests of
+``dv/lhr/tests/tests.txt``, all run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LHR-01
+     - An event on word 0 arrives in the cycle before a COLUMN beat. The
+       buffer goes FULL and the pass reads word 0 before the increment is
+       written, so the count is lost, and the late write can land after the
+       pass's zero and leave the freed buffer dirty.
+     - Data corruption
+     - A buffer changes hands only when the pipelines that touch it have
+       drained, and forwarding matches the buffer as well as the word.
+     - Histogram unit test (hand-over with the last increments on the first
+       words of each lane) and last_event
+   * - LHR-02
+     - A burst gets SLVERR while later bursts are outstanding. Its response
+       still counts, so its eight slots, unwritten, are published and
+       column-done fires.
+     - Data corruption
+     - The write index moves only over OKAY responses and freezes at the
+       first other response. The frozen index is reported with the error.
+     - bus_error_column, bus_error_burst, bus_error_exokay
+   * - LHR-03
+     - The ring fills, a run of columns drops, the reader catches up
+       briefly, and a second run drops before the first has been reported.
+       One pending drop record cannot hold both.
+     - Lost error report
+     - Each column record gives the number of columns dropped just before
+       its column, carried in that buffer's metadata.
+     - ring_full, short_columns, drop_saturate
+   * - LHR-04
+     - ENABLE is cleared with bursts outstanding, a response comes back
+       SLVERR while the block drains, and the later ENABLE leaves the block
+       halted, discarding all events.
+     - Hang
+     - Setting ENABLE leaves the halt and starts afresh.
+     - bus_error_drain
+   * - LHR-05
+     - Pulses of sigma 0.1 to 0.2 bin put nearly all photons in one bin, and
+       the parabola puts only 57 to 80 % of ranges within 1/4 bin with no
+       noise at all.
+     - Unmeetable target
+     - The detection target and the scenes state Gaussian pulses of sigma
+       0.5 to 2 bins.
+     - scene_boxes (0.5), scene_walls_narrow (0.75), scene_ground (1),
+       scene_boxes_wide (1.5) and scene_walls (2)
