@@ -294,7 +294,9 @@ You run the suite, a subset or one test with these commands:
    python3 dv/lhr/run_tests.py -k 'scene|target'
    python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
 
-``make test-lhr-top`` runs the first command. A line of the test list that
+``make test-lhr-top`` runs the first command. The 48 tests took 266 s of wall
+time with ``make test-lhr-top JOBS=2`` on a shared 8-core machine. The longest
+test, ``total_saturate``, takes about 30 s. A line of the test list that
 ends in ``# known: REASON`` is run and reported, but its failure does not
 fail the run. The runner ends with ``N passed, N failed``. ``--x-start``
 starts the design from unknown values instead. Runs of the same test from
@@ -689,4 +691,8 @@ Not covered
 - The clear pass's 1,100-cycle limit is checked by polling, so a pass up to
   about 20 cycles too long could go unnoticed.
 - The publication figure is measured on one scene and one memory profile.
-- Verilator has built the testbench, but no coverage run has been made.
+- Verilator 5.052 builds the same testbench (``--binary --timing --assert``),
+  and its runs of basic, regs_meet, reset_mid_pass and bus_error_column,
+  started with ``+verilator+rand+reset+2``, passed the same checks. No
+  coverage run has been made, and the runner has no Verilator mode.
+- The suite has been timed at two jobs only, not at eight.
