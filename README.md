@@ -9,6 +9,11 @@ writing one BF16 record per query. The block has an AXI4-Lite register port,
 a descriptor ring with an interrupt, and one 256-bit AXI4 master. It targets
 ASAP7 at 384 MHz with one clock.
 
+The repository also holds Tychy-LHR, the lidar histogramming and ranging
+front end, which is usable without Tychy-PTA and shares only the FIFOs, skid
+buffer and RAM wrappers of rtl/common. It has its own section at the end of
+this file.
+
 ```
  AXI4-Lite --> ty_regs <--> ty_cmd --------------------------+ job start, config, flush
                   | o_irq      | descriptors, status           |
@@ -60,8 +65,13 @@ ASAP7 at 384 MHz with one clock.
 make lint test elab formal mutants coverage
 ```
 
-`make lint` runs Verilator and slang on all four builds (BIAS_EN and
-RADIUS_EN each 0 or 1). `make test` runs the model's self-tests, the unit
+`make lint`, `make test` and `make elab` cover both blocks, and
+`make lint-pta`, `make test-pta` and `make elab-pta` (or the same with
+`-lhr`) run one block alone. `make formal` and `make coverage` cover
+Tychy-PTA only, and `make mutants` runs the mutant tables of both blocks.
+
+For Tychy-PTA, `make lint` runs Verilator and slang on all four builds
+(BIAS_EN and RADIUS_EN each 0 or 1). `make test` runs the model's self-tests, the unit
 testbenches and the top-level tests, every one from a random start state of
 the design's flops and memories drawn from the test's seed. `make elab` reads
 the whole design through synthesis and refuses latches, combinational loops,
@@ -181,3 +191,66 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   layout estimate misses by 10.5 ps on a path inside the softmax weight
   multiply. The figure moves by tens of ps between runs of nearly the same
   RTL, and ty_attn's own layout meets with +433.6 ps.
+
+# Tychy-LHR
+
+Tychy-LHR is the histogramming and ranging front end of a scanning direct
+time-of-flight lidar. For each column of the scan it builds a 1,024-bin
+time-of-flight histogram for each of 16 receiver channels from the photon
+timestamps of their TDCs, finds up to four returns in each histogram with a
+seven-tap matched filter and a noise threshold, interpolates each return to
+1/64 bin, converts it to range and to x, y, z, and writes 16-byte point and
+column records into a ring in memory. It has an event port that takes four
+events a cycle, an AXI4-Lite register port, one 64-bit AXI4 write master and
+a level interrupt, and it runs in one clock domain at 384 MHz on ASAP7.
+
+```
+ events (4 slots a beat) --> ty_lhr_ingest --> ty_lhr_hist (4 lanes x 2 buffers, read-modify-write)
+                                  | column marks, totals          | process pass, read and clear
+                                  v                               v
+ AXI4-Lite <--> ty_lhr_regs    column control ----------> ty_lhr_peak x 4 (filter, threshold, top R)
+                  | o_irq                                         | returns
+                                                                  v
+                                                         ty_lhr_range (sub-bin divider, range, x y z)
+                                                                  | records
+                                                                  v
+                                                         ty_lhr_wr --> AXI4 write master (64-bit)
+```
+
+## Features
+
+- Event port with ready high in every cycle out of reset, channel enables,
+  a programmable gate start and bin width, and every event counted as taken,
+  gated or lost.
+- Two histogram buffers a lane on the one-read one-write register files, one
+  increment a cycle a lane with forwarding on buffer and word, 10-bit
+  saturating counts with a per-column saturation flag, and 20-bit in-gate
+  totals.
+- Column flow with FREE, ACCUM, FULL and PROC buffers, whole-column drops
+  when processing is behind, and the drop count carried by the next
+  delivered column.
+- Per lane, a seven-tap matched filter, an ambient threshold with an integer
+  square root, local maxima with the R strongest (1 to 4) ranked, and a
+  return FIFO that stalls the pass when full.
+- One ranging pipeline with a restoring divider for the sub-bin offset, range
+  with per-channel offsets and clamping, a generated quarter-wave sine table,
+  coordinates with saturation, intensity and ambient.
+- Ring writer with free-running indices, bursts of up to 16 beats cut at
+  4 KiB, publication over OKAY responses only, a halt at the first bus error
+  with the frozen index reported, and a stall, then drops, on a full ring.
+- Registers with configuration locked while enabled (SLVERR), nine
+  counters, and done, drop and error interrupts.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/lhr_interface.rst | Ports, registers, column flow, arithmetic, records and reset |
+| doc/lhr_design.rst | Units, pipelines, RAM shapes and synthesis figures |
+| doc/lhr_verification.rst | Reference model, testbench, test plan and measured targets |
+| doc/design_review.rst | Review findings LHR-01 to LHR-05 and their tests |
+| dv/mutants/README.rst | The mutant table of Tychy-LHR and its results |
+| sw/ty_lhr_regs.h | Register header for software |
+
+`make lint-lhr test-lhr elab-lhr mutants-lhr` runs the block's checks alone,
+and `make synth UNIT=ty_lhr_top` synthesizes it at the slow corner.
