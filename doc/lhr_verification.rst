@@ -586,9 +586,14 @@ Test plan
        leaves 0
      - 29
    * - irq_race
-     - A write of 1 to ``COL_DROP`` in the cycle a drop sets it, and
-       ``o_irq`` following ``IRQ_ENABLE``
+     - A write of 1 to ``COL_DROP`` in the cycle a COLUMN beat drops a
+       column, 20 cycles after the previous drop, read back two cycles later
+       with the accesses at fixed timing
      - 30
+   * - irq_follow
+     - ``o_irq`` following ``IRQ_STATUS`` and ``IRQ_ENABLE``, and a write of 1
+       clearing ``COL_DROP``
+     - 49
    * - clear_pass
      - ``ENABLE`` cleared and set during the clear pass, a reset during it,
        and runs whose first beats arrive during it
@@ -680,6 +685,24 @@ Where the specification leaves a choice, the tests follow these readings.
 - A response of EXOKAY is a bus error, because it is not OKAY.
 - The clear pass has no shortest length, so no test places a COLUMN beat where
   only the clear pass would keep it from opening a column.
+
+Known failures
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Failure
+   * - irq_race (seed 30)
+     - A COLUMN beat in cycle 4,618 drops a column, and the same cycle takes
+       a write of 1 to ``COL_DROP``. The read taken in cycle 4,620 returns
+       ``IRQ_STATUS`` 0, but the specification sets ``COL_DROP`` in the cycle
+       of the beat. A diagnostic run of the case with seed 209 and four
+       reads in a row read the bit 0 two cycles after the beat and set six
+       cycles after it, so the bit is set 3 or more cycles late rather than
+       lost.
 
 Not covered
 -----------

@@ -187,6 +187,7 @@ module tb_lhr_host #(
       "check_error":      args = 1;
       "counters":         begin args = 1; first_text = 1; last_text = 1; end
       "irq":              args = 1;
+      "fixed":            args = 1;
       "irq_log":          begin args = 1; first_text = 1; last_text = 1; end
       "race_clear":       args = 1;
       "race_read":        begin args = 3; first_text = 3; last_text = 3; end
@@ -293,7 +294,7 @@ module tb_lhr_host #(
         end
       endcase
     end
-    b_delay = rand_range(rng, 0, 2);
+    b_delay = fixed_timing ? 0 : rand_range(rng, 0, 2);
     aborted = 1'b0;
     aw_done = 1'b0;
     w_done = 1'b0;
@@ -853,6 +854,7 @@ module tb_lhr_host #(
             fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
           end
         end
+        "fixed": fixed_timing = num(words[1]) != 0;
         "irq_log": begin
           if (regs_fd != 0) begin
             $fdisplay(regs_fd, "L %0d %s 000 %08h 0 %0d", run_index, words[1], i_irq === 1'b1,
