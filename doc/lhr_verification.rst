@@ -520,8 +520,9 @@ Test plan
      - DECERR on a burst in mid-column, the halt, then a fresh start
      - 19
    * - bus_error_drain
-     - ENABLE cleared with bursts held, SLVERR while the block drains, then
-       ENABLE set and a full run (LHR-04)
+     - ENABLE cleared with bursts held (``STATUS.BUSY`` stays set while they
+       wait), SLVERR while the block drains, then ENABLE set and a full run
+       (LHR-04)
      - 20
    * - bus_error_exokay
      - EXOKAY counts as a bus error
@@ -591,8 +592,9 @@ Test plan
        with the accesses at fixed timing
      - 30
    * - irq_follow
-     - ``o_irq`` following ``IRQ_STATUS`` and ``IRQ_ENABLE``, and a write of 1
-       clearing ``COL_DROP``
+     - ``o_irq`` following ``IRQ_STATUS`` and ``IRQ_ENABLE``, within one
+       cycle of writes at fixed timing, and a write of 1 clearing
+       ``COL_DROP``
      - 49
    * - clear_pass
      - ``ENABLE`` cleared and set during the clear pass, a reset during it,
