@@ -361,8 +361,10 @@ records, and the ring holds ``RING_WR - RING_RD`` unread records.
 A record is issued into a burst only while the ring has room, that is while
 the records issued but not yet read are fewer than 2^n. A slow reader
 therefore stalls the ranging, then the lanes, then the process pass, and
-finally costs dropped columns, each reported. ``RING_WAIT`` counts the cycles
-in which a record waits and the ring has no room.
+finally costs dropped columns, each reported. The writer sees a change of
+``RING_RD`` two cycles after the write takes effect. ``RING_WAIT`` counts
+the cycles in which a record waits and the ring, as the writer sees it, has
+no room.
 
 Records are issued in bursts. A burst is issued when eight records wait, or
 when a column record waits. It holds the oldest N waiting records, with N the
@@ -377,8 +379,8 @@ index freezes (see Stopping, halting and starting again).
 
 Software may write ``RING_RD`` at any time, with a value from the previous
 ``RING_RD`` up to ``RING_WR``. A write of ``RING_RD`` and a publication in the
-same cycle both take effect. The room is computed from ``RING_RD`` as it
-stands in each cycle.
+same cycle both take effect. The room is computed from ``RING_RD`` as the
+writer sees it.
 
 Order
 ~~~~~
@@ -675,8 +677,13 @@ value (marked below) answers SLVERR and changes nothing.
      - [15:0] signed Q1.15
 
 The counters are 32 bits and wrap. ``SAT_CHANNELS`` adds the number of
-saturated channels of each column when it closes. ``CNT_CLEAR`` and an
-increment in the same cycle leave the counter at 0.
+saturated channels of each column when it closes. ``EVT_TAKEN``,
+``EVT_GATED``, ``EVT_LOST``, ``SHOTS``, ``COLUMNS``, ``DROPPED`` and
+``IRQ_STATUS.COL_DROP`` change at the end of the second cycle after the cycle
+of the beat that moves them, so a read, a ``CNT_CLEAR`` or a write of 1 to
+``COL_DROP`` in the beat's cycle or the cycle after it comes before the
+change. ``CNT_CLEAR`` and an increment in the same cycle leave the
+counter at 0.
 
 Interrupt
 ~~~~~~~~~
