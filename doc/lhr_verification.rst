@@ -294,7 +294,7 @@ You run the suite, a subset or one test with these commands:
    python3 dv/lhr/run_tests.py -k 'scene|target'
    python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
 
-``make test-lhr-top`` runs the first command. The 48 tests took 266 s of wall
+``make test-lhr-top`` runs the first command. The 49 tests took 223 s of wall
 time with ``make test-lhr-top JOBS=2`` on a shared 8-core machine. The longest
 test, ``total_saturate``, takes about 30 s. A line of the test list that
 ends in ``# known: REASON`` is run and reported, but its failure does not
