@@ -254,3 +254,39 @@ a level interrupt, and it runs in one clock domain at 384 MHz on ASAP7.
 
 `make lint-lhr test-lhr elab-lhr mutants-lhr` runs the block's checks alone,
 and `make synth UNIT=ty_lhr_top` synthesizes it at the slow corner.
+
+## Measured results
+
+Every top-level test compares each published record bit for bit with the
+transaction model and accounts for every column number. The targets are
+measured at the ports.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Event intake | 4 events a cycle, ready high in every cycle, no increment lost | 4.00 events a cycle over 24,954 back-to-back beats, every event counted and every record as the model | make test (target_rate) |
+| Process pass | no drop with columns of 4,160 cycles | 0 of 16 columns dropped | make test (target_process, target_publish) |
+| Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,244 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
+| Returns | equal to the reference model bit for bit | equal in all 49 top-level tests | make test |
+| Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +33.2 ps (layout estimate +146.0 ps), 82,710 cells, 29,719 um2 with 64 fakeregfile_128x64 | make synth UNIT=ty_lhr_top |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived | make mutants |
+
+## Known issues
+
+- The detection target cannot be met for pulses of sigma 2 bins with only
+  200 signal photons. Any range estimate then spreads by at least sigma over
+  the square root of the photon count, 0.14 bin, and the model alone puts
+  86.8 % of ranges within 1/4 bin. The scene tests draw at least 600 photons
+  a full beam, more for wider pulses, and the corner stays in the model's
+  self-tests as an expected failure.
+- Coverage, formal proofs and layout of Tychy-LHR have not been run. The
+  block's reset also gates internal handshakes and the register-file
+  enables, and synthesis times only data pins, so those paths are timed
+  first by a layout.
+- The ranging unit's pipeline enable drives about 3,000 flops from one
+  combinational term, and the whole block meets the clock before layout by
+  only 33.2 ps, in the ranging unit's coordinate multiply.
+- Each histogram word holds four 10-bit counts in a 64-bit register-file
+  word, so 37.5 % of the 64 macros' bits are unused.
+- No test forces a `RING_RD` write in the very cycle of a publication, and
+  the clear pass's length limit is checked by polling.
