@@ -264,7 +264,7 @@ measured at the ports.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Event intake | 4 events a cycle, ready high in every cycle, no increment lost | 4.00 events a cycle over 24,954 back-to-back beats, every event counted and every record as the model | make test (target_rate) |
-| Process pass | no drop with columns of 4,160 cycles | 0 of 16 columns dropped | make test (target_process, target_publish) |
+| Process pass | at most 4,096 + 64 cycles, so columns of 4,160 cycles never drop | at most 4,089 cycles from the COLUMN beat to a free buffer, and 0 of 16 columns of 4,160 cycles dropped at the top level | make test (histogram unit test, target_process, target_publish) |
 | Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,244 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
 | Returns | equal to the reference model bit for bit | equal in all 49 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
