@@ -134,8 +134,8 @@ module ty_lhr_hist_lane
     w2_data_r <= w1_data_r;
   end
 
-  // Skip the read of a word that C writes in the same cycle; the RAM would return the
-  // old value, and the younger increment takes the written word from w2 instead.
+  // Skip the read of a word that C writes in the same cycle, because the RAM macros leave
+  // that read undefined. The younger increment takes the written word from w2 instead.
   assign read_hazard = c_valid_r && c_buf_r == a_buf_r && c_addr_r == a_addr_r;
 
   // Match B against the writes it will miss in the RAM

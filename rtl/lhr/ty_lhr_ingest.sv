@@ -51,10 +51,16 @@ module ty_lhr_ingest
     output logic     o_busy
 );
 
-  localparam int unsigned EVT_COUNT_W = $bits(o_cnt.evt_taken);
-  localparam int unsigned SAT_COUNT_W = $bits(o_cnt.sat_channels);
-
   typedef logic [BUF_W-1:0] buf_t;
+
+  // Column metadata held with its buffer, without the saturation mask
+  typedef struct packed {
+    logic [COLUMN_NUM_W-1:0]          number;
+    logic [AZ_W-1:0]                  azimuth;
+    logic [SHOT_W-1:0]                shots;
+    logic [DROP_W-1:0]                dropped;
+    logic [CHANNELS-1:0][TOTAL_W-1:0] total;
+  } buf_meta_t;
 
   typedef enum logic [1:0] {
     BUF_FREE  = 2'd0,
@@ -71,7 +77,7 @@ module ty_lhr_ingest
 
   // Beat and the state it is judged by
   logic                                          beat_valid_r;
-  logic       [             1:0]                 beat_kind_r;
+  evt_kind_e                                     beat_kind_r;
   logic       [  EVT_DATA_W-1:0]                 beat_data_r;
   logic                                          beat_run_r;
   logic                                          engine_run;
@@ -85,7 +91,7 @@ module ty_lhr_ingest
   buf_state_e [     BUFFERS-1:0]                 buf_state_r;
   logic       [COLUMN_NUM_W-1:0]                 col_number_r;
   logic       [      DROP_W-1:0]                 drop_run_r;
-  col_meta_t  [     BUFFERS-1:0]                 meta_r;
+  buf_meta_t  [     BUFFERS-1:0]                 meta_r;
   logic       [     BUFFERS-1:0]                 sat_pending_r;
   logic                                          clearing_r;
   logic                                          hist_clearing_r;
@@ -132,7 +138,7 @@ module ty_lhr_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    beat_kind_r <= i_evt_kind;
+    beat_kind_r <= evt_kind_e'(i_evt_kind);
     beat_data_r <= i_evt_data;
     beat_run_r  <= engine_run;
   end
@@ -227,7 +233,6 @@ module ty_lhr_ingest
           end
         end
       end
-      meta_r[b].saturated <= '0;
     end
   end
 
@@ -242,8 +247,12 @@ module ty_lhr_ingest
   always_comb begin
     o_meta_valid    = buf_state_r[proc_next_r] == BUF_FULL && i_accum_idle[proc_next_r]
                    && pass_free && !i_halted && !i_stop;
-    o_meta = meta_r[proc_next_r];
+    o_meta.number = meta_r[proc_next_r].number;
+    o_meta.azimuth = meta_r[proc_next_r].azimuth;
+    o_meta.shots = meta_r[proc_next_r].shots;
+    o_meta.dropped = meta_r[proc_next_r].dropped;
     o_meta.saturated = i_sat[proc_next_r];
+    o_meta.total = meta_r[proc_next_r].total;
   end
 
   assign o_pass_start = o_meta_valid && i_meta_ready;

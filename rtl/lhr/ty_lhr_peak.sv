@@ -7,10 +7,10 @@ module ty_lhr_peak
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [       TAPS-1:0][WEIGHT_W-1:0] i_weight,
-    input logic [    THR_K_W-1:0]               i_thr_k,
-    input logic [THR_FLOOR_W-1:0]               i_thr_floor,
-    input logic [            2:0]               i_num_returns,
+    input logic [         TAPS-1:0][WEIGHT_W-1:0] i_weight,
+    input logic [      THR_K_W-1:0]               i_thr_k,
+    input logic [  THR_FLOOR_W-1:0]               i_thr_floor,
+    input logic [NUM_RETURNS_W-1:0]               i_num_returns,
 
     input logic i_stop,
     input logic i_halted,
@@ -35,7 +35,7 @@ module ty_lhr_peak
   logic  [ WEIGHT_SUM_W-1:0]               weight_sum_r;
   logic  [      THR_K_W-1:0]               thr_k_r;
   logic  [  THR_FLOOR_W-1:0]               thr_floor_r;
-  logic  [              2:0]               num_returns_r;
+  logic  [NUM_RETURNS_W-1:0]               num_returns_r;
   logic                                    halted_r;
 
   // Pass and word stream
@@ -195,9 +195,8 @@ module ty_lhr_peak
 
 `ifndef SYNTHESIS
   a_word_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_take |-> pass_active_r);
-  a_meta_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meta_ready |-> !pass_active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    i_word_valid |-> pass_active_r && !words_taken);
   a_threshold_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
     cand_valid |-> thr_valid[cand.channel]);

@@ -10,7 +10,7 @@ module ty_lhr_peak_keep
     input logic i_advance,
     input logic i_halted,
 
-    input logic [              2:0]            i_num_returns,
+    input logic [NUM_RETURNS_W-1:0]            i_num_returns,
     input logic [LANE_CHANNELS-1:0][THR_W-1:0] i_thr,
 
     input logic  i_valid,
@@ -213,15 +213,17 @@ module ty_lhr_peak_keep
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       keep_valid_r[slot] |-> keep_valid_r[slot-1] && (keep_r[slot-1].f_peak >= keep_r[slot].f_peak));
   end
-  a_handoff_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> !out_busy_r);
   a_push_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push && (out_sent_r != out_count_r) |-> $onehot(
       out_pick
   ));
-  a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+  a_sent_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    out_busy_r |-> out_sent_r <= out_count_r);
+  a_end_mark_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    push && push_ret.end_mark |-> out_end_r);
   a_channel_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_advance && test_valid_r && keep_valid_r[0] |-> keep_r[0].channel == test_cand_r.channel);

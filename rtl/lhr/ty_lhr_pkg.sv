@@ -16,6 +16,7 @@ package ty_lhr_pkg;
   localparam int unsigned TOTAL_W = 20;
   localparam int unsigned RETURNS = 4;
   localparam int unsigned RETURNS_W = $clog2(RETURNS);
+  localparam int unsigned NUM_RETURNS_W = $clog2(RETURNS + 1);
   localparam int unsigned BUFFERS = 2;
 
   // Histogram words: four bins of one channel, words of a lane in {channel, bin[9:2]} order
@@ -97,31 +98,32 @@ package ty_lhr_pkg;
   localparam int unsigned RECORD_W = 128;
   localparam int unsigned RECORD_BYTES = RECORD_W / 8;
   localparam int unsigned BURST_RECORDS = 8;
+  localparam int unsigned PAGE_SHIFT = 12;
 
   // Register offsets
-  localparam logic [LITE_ADDR_W-1:0] REG_ID           = 12'h000;
-  localparam logic [LITE_ADDR_W-1:0] REG_CTRL         = 12'h004;
-  localparam logic [LITE_ADDR_W-1:0] REG_STATUS       = 12'h008;
-  localparam logic [LITE_ADDR_W-1:0] REG_IRQ_STATUS   = 12'h00C;
-  localparam logic [LITE_ADDR_W-1:0] REG_IRQ_ENABLE   = 12'h010;
-  localparam logic [LITE_ADDR_W-1:0] REG_ERR_INDEX    = 12'h014;
-  localparam logic [LITE_ADDR_W-1:0] REG_CHAN_ENABLE  = 12'h020;
-  localparam logic [LITE_ADDR_W-1:0] REG_GATE_START   = 12'h024;
-  localparam logic [LITE_ADDR_W-1:0] REG_BIN_SHIFT    = 12'h028;
-  localparam logic [LITE_ADDR_W-1:0] REG_NUM_RETURNS  = 12'h02C;
-  localparam logic [LITE_ADDR_W-1:0] REG_WEIGHT_LO    = 12'h030;
-  localparam logic [LITE_ADDR_W-1:0] REG_WEIGHT_HI    = 12'h034;
-  localparam logic [LITE_ADDR_W-1:0] REG_THR_K        = 12'h038;
-  localparam logic [LITE_ADDR_W-1:0] REG_THR_FLOOR    = 12'h03C;
-  localparam logic [LITE_ADDR_W-1:0] REG_RANGE_SCALE  = 12'h040;
-  localparam logic [LITE_ADDR_W-1:0] REG_OUT_SHIFT    = 12'h044;
+  localparam logic [LITE_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [LITE_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [LITE_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [LITE_ADDR_W-1:0] REG_IRQ_STATUS = 12'h00C;
+  localparam logic [LITE_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [LITE_ADDR_W-1:0] REG_ERR_INDEX = 12'h014;
+  localparam logic [LITE_ADDR_W-1:0] REG_CHAN_ENABLE = 12'h020;
+  localparam logic [LITE_ADDR_W-1:0] REG_GATE_START = 12'h024;
+  localparam logic [LITE_ADDR_W-1:0] REG_BIN_SHIFT = 12'h028;
+  localparam logic [LITE_ADDR_W-1:0] REG_NUM_RETURNS = 12'h02C;
+  localparam logic [LITE_ADDR_W-1:0] REG_WEIGHT_LO = 12'h030;
+  localparam logic [LITE_ADDR_W-1:0] REG_WEIGHT_HI = 12'h034;
+  localparam logic [LITE_ADDR_W-1:0] REG_THR_K = 12'h038;
+  localparam logic [LITE_ADDR_W-1:0] REG_THR_FLOOR = 12'h03C;
+  localparam logic [LITE_ADDR_W-1:0] REG_RANGE_SCALE = 12'h040;
+  localparam logic [LITE_ADDR_W-1:0] REG_OUT_SHIFT = 12'h044;
   localparam logic [LITE_ADDR_W-1:0] REG_RING_BASE_LO = 12'h050;
   localparam logic [LITE_ADDR_W-1:0] REG_RING_BASE_HI = 12'h054;
-  localparam logic [LITE_ADDR_W-1:0] REG_RING_SIZE    = 12'h058;
-  localparam logic [LITE_ADDR_W-1:0] REG_RING_WR      = 12'h05C;
-  localparam logic [LITE_ADDR_W-1:0] REG_RING_RD      = 12'h060;
-  localparam logic [LITE_ADDR_W-1:0] REG_COUNTERS     = 12'h080;
-  localparam logic [LITE_ADDR_W-1:0] REG_CHAN_TABLE   = 12'h100;
+  localparam logic [LITE_ADDR_W-1:0] REG_RING_SIZE = 12'h058;
+  localparam logic [LITE_ADDR_W-1:0] REG_RING_WR = 12'h05C;
+  localparam logic [LITE_ADDR_W-1:0] REG_RING_RD = 12'h060;
+  localparam logic [LITE_ADDR_W-1:0] REG_COUNTERS = 12'h080;
+  localparam logic [LITE_ADDR_W-1:0] REG_CHAN_TABLE = 12'h100;
 
   localparam logic [LITE_DATA_W-1:0] BLOCK_ID = 32'h4C48_0100;
 
@@ -140,16 +142,19 @@ package ty_lhr_pkg;
   localparam int unsigned COUNTERS = 9;
 
   // Per-cycle counter increments from the units
+  localparam int unsigned EVT_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned SAT_COUNT_W = $clog2(CHANNELS + 1);
+
   typedef struct packed {
-    logic [2:0]         evt_taken;
-    logic [2:0]         evt_gated;
-    logic [2:0]         evt_lost;
-    logic               shot;
-    logic               column;
-    logic               dropped;
-    logic               point;
-    logic [CHANNEL_W:0] sat_channels;
-    logic               ring_wait;
+    logic [EVT_COUNT_W-1:0] evt_taken;
+    logic [EVT_COUNT_W-1:0] evt_gated;
+    logic [EVT_COUNT_W-1:0] evt_lost;
+    logic                   shot;
+    logic                   column;
+    logic                   dropped;
+    logic                   point;
+    logic [SAT_COUNT_W-1:0] sat_channels;
+    logic                   ring_wait;
   } cnt_evt_t;
 
   // Channel table entry
@@ -165,43 +170,43 @@ package ty_lhr_pkg;
     logic [CHANNELS-1:0]            chan_enable;
     logic [TDC_W-1:0]               gate_start;
     logic [BIN_SHIFT_W-1:0]         bin_shift;
-    logic [2:0]                     num_returns;
+    logic [NUM_RETURNS_W-1:0]       num_returns;
     logic [TAPS-1:0][WEIGHT_W-1:0]  weight;
     logic [THR_K_W-1:0]             thr_k;
     logic [THR_FLOOR_W-1:0]         thr_floor;
     logic [RANGE_SCALE_W-1:0]       range_scale;
     logic [OUT_SHIFT_W-1:0]         out_shift;
-    logic [AXI_ADDR_W-1:12]         ring_base;
+    logic [AXI_ADDR_W-1:PAGE_SHIFT] ring_base;
     logic [RING_SIZE_W-1:0]         ring_size;
     chan_cfg_t [CHANNELS-1:0]       chan;
   } cfg_t;
 
   // Column metadata, from ingest at the start of the column's process pass
   typedef struct packed {
-    logic [COLUMN_NUM_W-1:0]         number;
-    logic [AZ_W-1:0]                 azimuth;
-    logic [SHOT_W-1:0]               shots;
-    logic [DROP_W-1:0]               dropped;
-    logic [CHANNELS-1:0]             saturated;
+    logic [COLUMN_NUM_W-1:0]          number;
+    logic [AZ_W-1:0]                  azimuth;
+    logic [SHOT_W-1:0]                shots;
+    logic [DROP_W-1:0]                dropped;
+    logic [CHANNELS-1:0]              saturated;
     logic [CHANNELS-1:0][TOTAL_W-1:0] total;
   } col_meta_t;
 
   // Return of one lane to the ranging unit, or the lane's end mark for the column
   typedef struct packed {
-    logic                  end_mark;
-    logic [LANE_CH_W-1:0]  channel;
-    logic [RETURNS_W-1:0]  rank;
-    logic [BIN_W-1:0]      bin;
-    logic [FILT_W-1:0]     f_prev;
-    logic [FILT_W-1:0]     f_peak;
-    logic [FILT_W-1:0]     f_next;
-    logic [COUNT_W-1:0]    count;
+    logic                 end_mark;
+    logic [LANE_CH_W-1:0] channel;
+    logic [RETURNS_W-1:0] rank;
+    logic [BIN_W-1:0]     bin;
+    logic [FILT_W-1:0]    f_prev;
+    logic [FILT_W-1:0]    f_peak;
+    logic [FILT_W-1:0]    f_next;
+    logic [COUNT_W-1:0]   count;
   } ret_t;
 
   // Record to the writer: two 64-bit words, and whether it closes a column
   typedef struct packed {
-    logic                  column;
-    logic [RECORD_W-1:0]   data;
+    logic                column;
+    logic [RECORD_W-1:0] data;
   } rec_t;
 
   // Record type field, bits 127:126

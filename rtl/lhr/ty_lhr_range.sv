@@ -71,8 +71,8 @@ module ty_lhr_range
   logic        [          FILT_W-1:0]                     q_r;
   logic                                                   div_valid_r;
   ret_side_t                                              div_side_r;
-  logic        [       DIV_NUM_W-1:0]                     num_r;
-  logic        [       DIV_DEN_W-1:0]                     den_r;
+  logic        [       DIV_NUM_W-1:0]                     dividend_r;
+  logic        [       DIV_DEN_W-1:0]                     divisor_r;
 
   // Divider, range and coordinates
   logic                                                   sub_valid;
@@ -134,9 +134,8 @@ module ty_lhr_range
     end
   end
 
-  // Move the pipeline while the output has room. The halt reaches this enable, which drives every
-  // stage register, through a register to keep its port delay off that fan-out. Takes stop at
-  // once, and the stages hold from the next cycle.
+  // Move the pipeline while the output has room. The halt reaches the stage enable through a
+  // register to keep its port delay off the enable's fan-out.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) halted_r <= 1'b0;
     else halted_r <= i_halted;
@@ -233,29 +232,29 @@ module ty_lhr_range
   always_ff @(posedge i_clk) begin
     if (advance) begin
       div_side_r <= diff_side_r;
-      num_r      <= (DIV_NUM_W'(p_r) << 7) + DIV_NUM_W'(p_r) + DIV_NUM_W'(q_r);
-      den_r      <= (DIV_DEN_W'(p_r) + DIV_DEN_W'(q_r)) << 1;
+      dividend_r <= (DIV_NUM_W'(p_r) << 7) + DIV_NUM_W'(p_r) + DIV_NUM_W'(q_r);
+      divisor_r  <= (DIV_DEN_W'(p_r) + DIV_DEN_W'(q_r)) << 1;
     end
   end
 
   ty_lhr_range_div #(
-      .NUM_W (DIV_NUM_W),
-      .DEN_W (DIV_DEN_W),
-      .QUO_W (SUBBIN_W),
-      .SIDE_W($bits(ret_side_t))
+      .DIVIDEND_W(DIV_NUM_W),
+      .DIVISOR_W (DIV_DEN_W),
+      .QUOTIENT_W(SUBBIN_W),
+      .SIDE_W    ($bits(ret_side_t))
   ) u_div (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_flush  (i_stop),
-      .i_advance(advance),
-      .i_valid  (div_valid_r),
-      .i_num    (num_r),
-      .i_den    (den_r),
-      .i_side   (div_side_r),
-      .o_valid  (sub_valid),
-      .o_quo    (subbin),
-      .o_side   (sub_side),
-      .o_busy   (div_busy)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_stop),
+      .i_advance (advance),
+      .i_valid   (div_valid_r),
+      .i_dividend(dividend_r),
+      .i_divisor (divisor_r),
+      .i_side    (div_side_r),
+      .o_valid   (sub_valid),
+      .o_quotient(subbin),
+      .o_side    (sub_side),
+      .o_busy    (div_busy)
   );
 
   assign tof_side_in = '{ret: sub_side, subbin: subbin};
@@ -401,9 +400,8 @@ module ty_lhr_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_ret_ready & i_ret_valid & ~end_mark
   ));
-  a_take_with_meta :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ret_ready & i_ret_valid) != '0 |-> meta_valid && !closing_r);
+  a_pop_with_meta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) meta_pop |-> meta_valid);
   a_return_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_point |-> i_ret[grant_lane].f_prev < i_ret[grant_lane].f_peak

@@ -41,8 +41,8 @@ module ty_lhr_range_tof
   localparam int unsigned DIFF_W = SCALED_W + 2;
 
   logic        [             STAGES-1:0] valid_r;
-  logic        [             SIDE_W-1:0] side_r       [STAGES];
-  logic        [          CHANNEL_W-1:0] channel_r    [     3];
+  logic        [             SIDE_W-1:0] side_r              [STAGES];
+  logic        [          CHANNEL_W-1:0] channel_r           [     3];
 
   // Stage 1: time of flight
   logic        [              TDC_W-1:0] gate_start_r;
@@ -53,10 +53,10 @@ module ty_lhr_range_tof
 
   // Stage 2: products of the halves of t and of the scale
   logic        [      RANGE_SCALE_W-1:0] scale_r;
-  logic        [TOF_LO_W+SCALE_LO_W-1:0] prod_ll_r;
-  logic        [TOF_LO_W+SCALE_HI_W-1:0] prod_lh_r;
-  logic        [TOF_HI_W+SCALE_LO_W-1:0] prod_hl_r;
-  logic        [TOF_HI_W+SCALE_HI_W-1:0] prod_hh_r;
+  logic        [TOF_LO_W+SCALE_LO_W-1:0] product_low_low_r;
+  logic        [TOF_LO_W+SCALE_HI_W-1:0] product_low_high_r;
+  logic        [TOF_HI_W+SCALE_LO_W-1:0] product_high_low_r;
+  logic        [TOF_HI_W+SCALE_HI_W-1:0] product_high_high_r;
 
   // Stage 3: products of each half of t
   logic        [           SUM_LO_W-1:0] sum_lo_r;
@@ -119,18 +119,21 @@ module ty_lhr_range_tof
   // Multiply the halves
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      prod_ll_r <= (TOF_LO_W + SCALE_LO_W)'(tof_r[TOF_LO_W-1:0]) * scale_r[SCALE_LO_W-1:0];
-      prod_lh_r <= (TOF_LO_W + SCALE_HI_W)'(tof_r[TOF_LO_W-1:0]) * scale_r[RANGE_SCALE_W-1:SCALE_LO_W];
-      prod_hl_r <= (TOF_HI_W + SCALE_LO_W)'(tof_r[TOF_W-1:TOF_LO_W]) * scale_r[SCALE_LO_W-1:0];
-      prod_hh_r <= (TOF_HI_W + SCALE_HI_W)'(tof_r[TOF_W-1:TOF_LO_W]) * scale_r[RANGE_SCALE_W-1:SCALE_LO_W];
+      product_low_low_r <= (TOF_LO_W + SCALE_LO_W)'(tof_r[TOF_LO_W-1:0]) * scale_r[SCALE_LO_W-1:0];
+      product_low_high_r <= (TOF_LO_W + SCALE_HI_W)'(tof_r[TOF_LO_W-1:0]) *
+          scale_r[RANGE_SCALE_W-1:SCALE_LO_W];
+      product_high_low_r <= (TOF_HI_W + SCALE_LO_W)'(tof_r[TOF_W-1:TOF_LO_W]) *
+          scale_r[SCALE_LO_W-1:0];
+      product_high_high_r <= (TOF_HI_W + SCALE_HI_W)'(tof_r[TOF_W-1:TOF_LO_W]) *
+          scale_r[RANGE_SCALE_W-1:SCALE_LO_W];
     end
   end
 
   // Join the products of each half of t
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      sum_lo_r <= SUM_LO_W'(prod_ll_r) + (SUM_LO_W'(prod_lh_r) << SCALE_LO_W);
-      sum_hi_r <= SUM_HI_W'(prod_hl_r) + (SUM_HI_W'(prod_hh_r) << SCALE_LO_W);
+      sum_lo_r <= SUM_LO_W'(product_low_low_r) + (SUM_LO_W'(product_low_high_r) << SCALE_LO_W);
+      sum_hi_r <= SUM_HI_W'(product_high_low_r) + (SUM_HI_W'(product_high_high_r) << SCALE_LO_W);
     end
   end
 

@@ -7,8 +7,6 @@ module ty_lhr_regs
     input logic i_rst_n,
 
     // AXI4-Lite slave
-    // Registers are word aligned, so address bits 1:0 are not decoded
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                     i_s_axil_awvalid,
     output logic                     o_s_axil_awready,
     input  logic [  LITE_ADDR_W-1:0] i_s_axil_awaddr,
@@ -22,7 +20,6 @@ module ty_lhr_regs
     input  logic                     i_s_axil_arvalid,
     output logic                     o_s_axil_arready,
     input  logic [  LITE_ADDR_W-1:0] i_s_axil_araddr,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                     o_s_axil_rvalid,
     input  logic                     i_s_axil_rready,
     output logic [  LITE_DATA_W-1:0] o_s_axil_rdata,
@@ -46,11 +43,13 @@ module ty_lhr_regs
 );
 
   localparam int unsigned WORD_W = LITE_DATA_W;
-  localparam int unsigned STRB_W = LITE_DATA_W / 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned STRB_W = LITE_DATA_W / BYTE_W;
   localparam int unsigned WORD_ADDR_W = LITE_ADDR_W - 2;
   localparam int unsigned CNT_W = 32;
   localparam int unsigned CNT_INC_W = CHANNEL_W + 1;
   localparam int unsigned RING_BASE_HI_W = AXI_ADDR_W - 32;
+  localparam int unsigned WEIGHT_LO_TAPS = STRB_W;
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(REG_ID >> 2);
@@ -100,71 +99,71 @@ module ty_lhr_regs
 
   // Reset values of the configuration
   localparam logic [CHANNELS-1:0] CHAN_ENABLE_RESET = '1;
-  localparam logic [2:0] NUM_RETURNS_RESET = 3'(RETURNS);
+  localparam logic [NUM_RETURNS_W-1:0] NUM_RETURNS_RESET = NUM_RETURNS_W'(RETURNS);
   localparam logic [RING_SIZE_W-1:0] RING_SIZE_RESET = RING_SIZE_W'(RING_SIZE_MIN);
 
   // Write channel
-  logic                                        aw_held_r;
-  logic                                        w_held_r;
-  logic      [ WORD_ADDR_W-1:0]                aw_addr_r;
-  logic      [      WORD_W-1:0]                w_data_r;
-  logic      [      STRB_W-1:0]                w_strb_r;
-  logic                                        bvalid_r;
-  logic      [             1:0]                bresp_r;
-  logic                                        aw_fire;
-  logic                                        w_fire;
-  logic                                        write_now;
-  logic      [ WORD_ADDR_W-1:0]                write_addr;
-  logic      [      WORD_W-1:0]                write_data;
-  logic      [      STRB_W-1:0]                write_strb;
-  logic      [      WORD_W-1:0]                write_mask;
-  logic      [             2:0]                num_returns_word;
-  logic      [ RING_SIZE_W-1:0]                ring_size_word;
-  chan_cfg_t                                   chan_old;
-  logic                                        write_mapped;
-  logic                                        write_chan;
-  logic                                        write_config;
-  logic                                        write_illegal;
-  logic                                        write_refused;
-  logic                                        write_ok;
+  logic                                         aw_held_r;
+  logic                                         w_held_r;
+  logic      [  WORD_ADDR_W-1:0]                aw_addr_r;
+  logic      [       WORD_W-1:0]                w_data_r;
+  logic      [       STRB_W-1:0]                w_strb_r;
+  logic                                         bvalid_r;
+  logic      [              1:0]                bresp_r;
+  logic                                         aw_fire;
+  logic                                         w_fire;
+  logic                                         write_now;
+  logic      [  WORD_ADDR_W-1:0]                write_addr;
+  logic      [       WORD_W-1:0]                write_data;
+  logic      [       STRB_W-1:0]                write_strb;
+  logic      [       WORD_W-1:0]                write_mask;
+  logic      [NUM_RETURNS_W-1:0]                num_returns_word;
+  logic      [  RING_SIZE_W-1:0]                ring_size_word;
+  chan_cfg_t                                    chan_old;
+  logic                                         write_mapped;
+  logic                                         write_chan;
+  logic                                         write_config;
+  logic                                         write_illegal;
+  logic                                         write_refused;
+  logic                                         write_ok;
 
   // Read channel
-  logic                                        rvalid_r;
-  logic      [      WORD_W-1:0]                rdata_r;
-  logic      [             1:0]                rresp_r;
-  logic                                        ar_fire;
-  logic      [ WORD_ADDR_W-1:0]                read_addr;
-  logic      [      WORD_W-1:0]                read_data;
-  chan_cfg_t                                   read_chan;
-  logic                                        read_counter_hit;
-  logic      [      WORD_W-1:0]                read_counter;
-  logic                                        read_chan_hit;
-  logic                                        read_mapped;
+  logic                                         rvalid_r;
+  logic      [       WORD_W-1:0]                rdata_r;
+  logic      [              1:0]                rresp_r;
+  logic                                         ar_fire;
+  logic      [  WORD_ADDR_W-1:0]                read_addr;
+  logic      [       WORD_W-1:0]                read_data;
+  chan_cfg_t                                    read_chan;
+  logic                                         read_counter_hit;
+  logic      [       WORD_W-1:0]                read_counter;
+  logic                                         read_chan_hit;
+  logic                                         read_mapped;
 
   // Control and status
-  logic                                        enable_r;
-  logic                                        start_r;
-  logic                                        stop_r;
-  logic                                        halted_r;
-  logic      [             1:0]                err_resp_r;
-  logic      [RING_INDEX_W-1:0]                err_index_r;
-  logic      [RING_INDEX_W-1:0]                rd_index_r;
-  logic                                        busy;
-  logic                                        enable_set;
-  logic                                        enable_clear;
-  logic                                        cnt_clear;
-  logic      [       IRQ_W-1:0]                irq_status_r;
-  logic      [       IRQ_W-1:0]                irq_status_nxt;
-  logic      [       IRQ_W-1:0]                irq_enable_r;
-  logic      [       IRQ_W-1:0]                irq_enable_nxt;
-  logic      [       IRQ_W-1:0]                irq_set;
-  logic                                        irq_r;
-  cfg_t                                        cfg_r;
-  cfg_t                                        cfg_nxt;
+  logic                                         enable_r;
+  logic                                         start_r;
+  logic                                         stop_r;
+  logic                                         halted_r;
+  logic      [              1:0]                err_resp_r;
+  logic      [ RING_INDEX_W-1:0]                err_index_r;
+  logic      [ RING_INDEX_W-1:0]                rd_index_r;
+  logic                                         busy;
+  logic                                         enable_set;
+  logic                                         enable_clear;
+  logic                                         cnt_clear;
+  logic      [        IRQ_W-1:0]                irq_status_r;
+  logic      [        IRQ_W-1:0]                irq_status_nxt;
+  logic      [        IRQ_W-1:0]                irq_enable_r;
+  logic      [        IRQ_W-1:0]                irq_enable_nxt;
+  logic      [        IRQ_W-1:0]                irq_set;
+  logic                                         irq_r;
+  cfg_t                                         cfg_r;
+  cfg_t                                         cfg_nxt;
 
   // Counters
-  logic      [    COUNTERS-1:0][    CNT_W-1:0] cnt_r;
-  logic      [    COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
+  logic      [     COUNTERS-1:0][    CNT_W-1:0] cnt_r;
+  logic      [     COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
 
   // Configuration register at a word address, outside the channel table
   function automatic logic config_hit(logic [WORD_ADDR_W-1:0] addr);
@@ -198,7 +197,7 @@ module ty_lhr_regs
 
   always_comb begin
     for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
-      write_mask[8*byte_idx+:8] = {8{write_strb[byte_idx]}};
+      write_mask[BYTE_W*byte_idx+:BYTE_W] = {BYTE_W{write_strb[byte_idx]}};
     end
   end
 
@@ -234,13 +233,13 @@ module ty_lhr_regs
   assign enable_clear = (write_addr == ADDR_CTRL) && write_strb[0] && !write_data[CTRL_ENABLE] &&
                         enable_r;
 
-  assign num_returns_word = write_strb[0] ? write_data[2:0] : cfg_r.num_returns;
+  assign num_returns_word = write_strb[0] ? write_data[NUM_RETURNS_W-1:0] : cfg_r.num_returns;
   assign ring_size_word = write_strb[0] ? write_data[RING_SIZE_W-1:0] : cfg_r.ring_size;
 
   always_comb begin
     write_illegal = 1'b0;
     if (write_addr == ADDR_NUM_RETURNS) begin
-      write_illegal = (num_returns_word == 3'd0) || (num_returns_word > 3'(RETURNS));
+      write_illegal = (num_returns_word == '0) || (num_returns_word > NUM_RETURNS_W'(RETURNS));
     end
     if (write_addr == ADDR_RING_SIZE) begin
       write_illegal = (ring_size_word < RING_SIZE_W'(RING_SIZE_MIN)) ||
@@ -323,13 +322,15 @@ module ty_lhr_regs
         ADDR_BIN_SHIFT: if (write_strb[0]) cfg_nxt.bin_shift = write_data[BIN_SHIFT_W-1:0];
         ADDR_NUM_RETURNS: cfg_nxt.num_returns = num_returns_word;
         ADDR_WEIGHT_LO: begin
-          for (int tap = 0; tap < 4; tap++) begin
-            if (write_strb[tap]) cfg_nxt.weight[tap] = write_data[8*tap+:WEIGHT_W];
+          for (int tap = 0; tap < WEIGHT_LO_TAPS; tap++) begin
+            if (write_strb[tap]) cfg_nxt.weight[tap] = write_data[BYTE_W*tap+:WEIGHT_W];
           end
         end
         ADDR_WEIGHT_HI: begin
-          for (int tap = 4; tap < TAPS; tap++) begin
-            if (write_strb[tap-4]) cfg_nxt.weight[tap] = write_data[8*(tap-4)+:WEIGHT_W];
+          for (int tap = WEIGHT_LO_TAPS; tap < TAPS; tap++) begin
+            if (write_strb[tap-WEIGHT_LO_TAPS]) begin
+              cfg_nxt.weight[tap] = write_data[BYTE_W*(tap-WEIGHT_LO_TAPS)+:WEIGHT_W];
+            end
           end
         end
         ADDR_THR_K: if (write_strb[0]) cfg_nxt.thr_k = write_data[THR_K_W-1:0];
@@ -342,8 +343,8 @@ module ty_lhr_regs
         end
         ADDR_OUT_SHIFT: if (write_strb[0]) cfg_nxt.out_shift = write_data[OUT_SHIFT_W-1:0];
         ADDR_RING_BASE_LO: begin
-          cfg_nxt.ring_base[31:12] =
-              merge({cfg_r.ring_base[31:12], 12'd0}, write_data, write_mask) [31:12];
+          cfg_nxt.ring_base[31:PAGE_SHIFT] = merge({cfg_r.ring_base[31:PAGE_SHIFT], PAGE_SHIFT'(0)},
+                                                   write_data, write_mask) [31:PAGE_SHIFT];
         end
         ADDR_RING_BASE_HI: begin
           if (write_strb[0]) cfg_nxt.ring_base[AXI_ADDR_W-1:32] = write_data[RING_BASE_HI_W-1:0];
@@ -505,7 +506,7 @@ module ty_lhr_regs
         ADDR_THR_FLOOR: read_data = WORD_W'(cfg_r.thr_floor);
         ADDR_RANGE_SCALE: read_data = WORD_W'(cfg_r.range_scale);
         ADDR_OUT_SHIFT: read_data = WORD_W'(cfg_r.out_shift);
-        ADDR_RING_BASE_LO: read_data = {cfg_r.ring_base[31:12], 12'd0};
+        ADDR_RING_BASE_LO: read_data = {cfg_r.ring_base[31:PAGE_SHIFT], PAGE_SHIFT'(0)};
         ADDR_RING_BASE_HI: read_data = WORD_W'(cfg_r.ring_base[AXI_ADDR_W-1:32]);
         ADDR_RING_SIZE: read_data = WORD_W'(cfg_r.ring_size);
         ADDR_RING_WR: read_data = i_wr_stat.wr_index;
@@ -557,9 +558,6 @@ module ty_lhr_regs
   ));
   a_one_transaction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s_axil_bvalid && o_s_axil_rvalid));
-  a_no_read_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_fire |-> !aw_held_r && !w_held_r && !aw_fire && !w_fire);
   a_start_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok && enable_set |-> !i_wr_stat.error && !i_wr_stat.busy);

@@ -7,12 +7,12 @@ module ty_lhr_wr
     input logic i_rst_n,
 
     // Control and ring
-    input logic                    i_start,
-    input logic                    i_stop,
-    input logic                    i_halted,
-    input logic [ AXI_ADDR_W-1:12] i_ring_base,
-    input logic [ RING_SIZE_W-1:0] i_ring_size,
-    input logic [RING_INDEX_W-1:0] i_rd_index,
+    input logic                           i_start,
+    input logic                           i_stop,
+    input logic                           i_halted,
+    input logic [AXI_ADDR_W-1:PAGE_SHIFT] i_ring_base,
+    input logic [        RING_SIZE_W-1:0] i_ring_size,
+    input logic [       RING_INDEX_W-1:0] i_rd_index,
 
     // Records from ranging
     input  logic i_rec_valid,
@@ -51,11 +51,12 @@ module ty_lhr_wr
   localparam int unsigned BURST_N_W = $clog2(BURST_RECORDS + 1);
   localparam int unsigned BURST_IDX_W = $clog2(BURST_RECORDS);
   localparam int unsigned OUT_CNT_W = $clog2(AXI_OUTSTANDING + 1);
-  localparam int unsigned PAGE_SLOTS = 4096 / RECORD_BYTES;
+  localparam int unsigned PAGE_BYTES = 1 << PAGE_SHIFT;
+  localparam int unsigned PAGE_SLOTS = PAGE_BYTES / RECORD_BYTES;
   localparam int unsigned PAGE_SLOT_W = $clog2(PAGE_SLOTS);
   localparam int unsigned SLOT_BYTE_W = $clog2(RECORD_BYTES);
   localparam int unsigned RING_SLOT_W = RING_SIZE_MAX;
-  localparam int unsigned BASE_W = AXI_ADDR_W - 12;
+  localparam int unsigned BASE_W = AXI_ADDR_W - PAGE_SHIFT;
   localparam logic [2:0] SIZE_8B = 3'd3;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -111,10 +112,12 @@ module ty_lhr_wr
   burst_t                     aw_burst_r;
   logic                       aw_fire;
   logic   [    OUT_CNT_W-1:0] outstanding_r;
-  logic                       wq_valid;
-  logic   [    BURST_N_W-1:0] wq_records;
-  logic                       bq_valid;
-  burst_t                     bq_head;
+  logic                       w_queue_ready;
+  logic                       w_queue_valid;
+  logic   [    BURST_N_W-1:0] w_queue_records;
+  logic                       b_queue_ready;
+  logic                       b_queue_valid;
+  burst_t                     b_queue_head;
 
   // W beats
   logic   [  BURST_IDX_W-1:0] w_record_r;
@@ -309,13 +312,12 @@ module ty_lhr_wr
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(aw_fire),
-      // verilator lint_off PINCONNECTEMPTY
-      // The outstanding count bounds both queues
-      .o_ready(),
+      .o_ready(w_queue_ready),
       .i_data (aw_burst_r.records),
-      .o_valid(wq_valid),
+      .o_valid(w_queue_valid),
       .i_ready(beat_fire && beat.last),
-      .o_data (wq_records),
+      .o_data (w_queue_records),
+      // verilator lint_off PINCONNECTEMPTY
       .o_count()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -328,19 +330,19 @@ module ty_lhr_wr
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(aw_fire),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_ready(),
+      .o_ready(b_queue_ready),
       .i_data (aw_burst_r),
-      .o_valid(bq_valid),
+      .o_valid(b_queue_valid),
       .i_ready(b_valid_r),
-      .o_data (bq_head),
+      .o_data (b_queue_head),
+      // verilator lint_off PINCONNECTEMPTY
       .o_count()
       // verilator lint_on PINCONNECTEMPTY
   );
 
   // Two beats a record, low word first
-  assign w_last_record = (BURST_N_W'(w_record_r) == wq_records - 1'b1);
-  assign beat_valid = wq_valid && buf_valid;
+  assign w_last_record = (BURST_N_W'(w_record_r) == w_queue_records - 1'b1);
+  assign beat_valid = w_queue_valid && buf_valid;
   assign beat.data = w_high_r ? buf_data[RECORD_W-1:AXI_DATA_W] : buf_data[AXI_DATA_W-1:0];
   assign beat.last = w_high_r && w_last_record;
   assign beat_fire = beat_valid && beat_ready;
@@ -399,8 +401,8 @@ module ty_lhr_wr
         error_resp_r <= RESP_OKAY;
       end else if (b_valid_r && !frozen_r) begin
         if (b_resp_r == RESP_OKAY) begin
-          pub_index_r <= pub_index_r + RING_INDEX_W'(bq_head.records);
-          col_done_r  <= bq_head.column;
+          pub_index_r <= pub_index_r + RING_INDEX_W'(b_queue_head.records);
+          col_done_r  <= b_queue_head.column;
         end else begin
           frozen_r     <= 1'b1;
           error_r      <= 1'b1;
@@ -426,6 +428,14 @@ module ty_lhr_wr
   end
 
 `ifndef SYNTHESIS
+  // Count the W beats of the burst at the head
+  logic [AXI_LEN_W:0] burst_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) burst_beats_r <= '0;
+    else if (beat_fire) burst_beats_r <= beat.last ? '0 : burst_beats_r + 1'b1;
+  end
+
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
@@ -438,14 +448,18 @@ module ty_lhr_wr
     outstanding_r <= OUT_CNT_W'(AXI_OUTSTANDING));
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_fire |-> (13'(o_m_axi_awaddr[11:0]) + 13'({o_m_axi_awlen, 3'd0}) + 13'd8) <= 13'd4096);
-  a_issue_nonempty :
+    aw_fire |-> 32'(o_m_axi_awaddr[PAGE_SHIFT-1:0]) + 32'({o_m_axi_awlen, 3'd0}) + 32'd8 <=
+      32'(PAGE_BYTES));
+  a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> burst_n != '0 && 32'(burst_n) <= 32'(waiting_r));
+    aw_fire |-> w_queue_ready && b_queue_ready);
+  a_burst_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_fire && beat.last |-> 32'(burst_beats_r) + 32'd1 == 32'({w_queue_records, 1'b0}));
   a_issued_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_valid |-> buf_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_queue_valid |-> buf_valid);
   a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> bq_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> b_queue_valid);
   a_buffer_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !drop_r |-> 32'(waiting_r) + 32'(unsent_r) == 32'(buf_count));
