@@ -21,6 +21,7 @@ module ty_lhr_peak_thr
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_SELECT,
     ST_SCALE,
     ST_FILTER,
     ST_ROOT,
@@ -38,6 +39,7 @@ module ty_lhr_peak_thr
   logic   [     LANE_CH_W-1:0]                channel_r;
   logic   [   ROOT_STEP_W-1:0]                step_r;
   logic   [ LANE_CHANNELS-1:0][AMBIENT_W-1:0] ambient_r;
+  logic   [     AMBIENT_W-1:0]                channel_ambient_r;
   logic   [   SCALE_LOW_W-1:0]                scale_low_r;
   logic   [  SCALE_HIGH_W-1:0]                scale_high_r;
   logic   [FILT_AMBIENT_W-1:0]                filtered;
@@ -63,12 +65,13 @@ module ty_lhr_peak_thr
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r     <= ST_SCALE;
+            state_r     <= ST_SELECT;
             channel_r   <= '0;
             thr_valid_r <= '0;
           end
         end
-        ST_SCALE: state_r <= ST_FILTER;
+        ST_SELECT: state_r <= ST_SCALE;
+        ST_SCALE:  state_r <= ST_FILTER;
         ST_FILTER: begin
           state_r <= ST_ROOT;
           step_r  <= '0;
@@ -77,13 +80,13 @@ module ty_lhr_peak_thr
           if (step_r == LAST_STEP) state_r <= ST_NOISE;
           step_r <= step_r + 1'b1;
         end
-        ST_NOISE: state_r <= ST_SUM;
+        ST_NOISE:  state_r <= ST_SUM;
         ST_SUM: begin
           thr_valid_r[channel_r] <= 1'b1;
           channel_r              <= channel_r + 1'b1;
-          state_r                <= (channel_r == LAST_CHANNEL) ? ST_IDLE : ST_SCALE;
+          state_r                <= (channel_r == LAST_CHANNEL) ? ST_IDLE : ST_SELECT;
         end
-        default:  state_r <= ST_IDLE;
+        default:   state_r <= ST_IDLE;
       endcase
     end
   end
@@ -97,13 +100,17 @@ module ty_lhr_peak_thr
     end
   end
 
+  // Select the channel's ambient a state ahead of the multiply to keep the select off its path
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SELECT) channel_ambient_r <= ambient_r[channel_r];
+  end
+
   // Scale the ambient by the weight sum in two halves. The high half weighs 64, so it
   // passes the shift whole and only the low half is shifted.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SCALE) begin
-      scale_low_r  <= SCALE_LOW_W'(ambient_r[channel_r]) *
-          SCALE_LOW_W'(i_weight_sum[SCALED_SHIFT-1:0]);
-      scale_high_r <= SCALE_HIGH_W'(ambient_r[channel_r]) *
+      scale_low_r <= SCALE_LOW_W'(channel_ambient_r) * SCALE_LOW_W'(i_weight_sum[SCALED_SHIFT-1:0]);
+      scale_high_r <= SCALE_HIGH_W'(channel_ambient_r) *
           SCALE_HIGH_W'(i_weight_sum[WEIGHT_SUM_W-1:SCALED_SHIFT]);
     end
   end
