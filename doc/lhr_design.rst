@@ -223,12 +223,18 @@ AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
      - ``RING_SIZE`` to the AW address
      - ``make synth UNIT=ty_lhr_wr``
    * - ``ty_lhr_top``
-     - 17 ps
-     - Horizontal range to the y product in ranging
+     - 81.8 ps
+     - Weight sum to the low ambient product in a peak lane's threshold
+       sequencer
      - ``make synth UNIT=ty_lhr_top``
 
-The whole block takes 82,593 cells and 29,706 um2, of which its 64
+The whole block takes 82,831 cells and 29,734.3 um2, of which its 64
 ``fakeregfile_128x64`` macros take 17,612 um2, and no path misses the clock.
+The synthesis report's estimate of the layout leaves only 3.3 ps. Its worst
+path runs from the valid flag of the ranging output buffer through the stage
+enable to the azimuth code of stage 15, where the channel's ``AZ_OFFSET`` is
+added. These figures come from synthesis alone, and no layout of the block
+was run for them.
 
 The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
 together against a memory with random ready and response delays, on six
@@ -498,7 +504,7 @@ the filter in four cycles, and it takes the next word in the cycle in which
 the last bin of the held one enters. A word stream of one word every four
 cycles therefore keeps the filter busy in every cycle. A word is taken only
 once the threshold of its channel is ready, which stalls the first word of a
-pass for 16 cycles after the handshake. After the last bin of the pass the
+pass for 17 cycles after the handshake. After the last bin of the pass the
 lane pushes four bubbles into the filter to bring out f[1024] of channel 3.
 The pass ends when that channel's last bin reaches the list stage, and
 ``o_meta_ready`` rises in the next cycle, 15 cycles after the last word was
@@ -507,9 +513,9 @@ taken.
 Thresholds
 ~~~~~~~~~~
 
-``ty_lhr_peak_thr`` works through the four channels in turn, 15 cycles each,
+``ty_lhr_peak_thr`` works through the four channels in turn, 16 cycles each,
 and keeps the four thresholds in flops until the next handshake. Channel 0's
-is ready 16 cycles after the handshake and channel 3's after 61, long before
+is ready 17 cycles after the handshake and channel 3's after 65, long before
 channel 1's first bin. Holding all four costs three more 23-bit registers
 than computing each channel's threshold while the previous one streams, and
 it needs no second set of totals, because every total arrives at the
@@ -522,6 +528,9 @@ handshake anyway.
    * - State
      - Cycles
      - Work
+   * - ``ST_SELECT``
+     - 1
+     - The channel's a selected into a register
    * - ``ST_SCALE``
      - 1
      - a x S[5:0] and a x S[10:6], two short multiplies
@@ -647,15 +656,15 @@ lane needs the times below.
    * - Interval
      - Cycles
    * - Handshake to the first word taken
-     - 16
+     - 17
    * - First word taken to the last word taken
      - 4,092
    * - First word offered to the last word taken
-     - 4,108
+     - 4,109
    * - Last word taken to ``o_meta_ready`` high
      - 15
 
-The unit testbench measures 4,108 cycles on every pass it runs at full rate,
+The unit testbench measures 4,109 cycles on every pass it runs at full rate,
 with the first word offered in the cycle after the handshake, and fails a
 pass over 4,160 (``make test-lhr-unit``).
 
@@ -707,12 +716,13 @@ of 900 ps in this run.
    * - Worst slack
      - Size
      - Worst path
-   * - 571.6 ps
-     - 9,354 cells, 2,178 registers, 1,412.4 um2
+   * - 545.3 ps
+     - 9,370 cells, 2,194 registers, 1,417.8 um2
      - The edge sum of three 18-bit products behind its select
 
 The synthesis report's estimate of the layout (wires, clock tree and port
-buffers) leaves 527.7 ps. The ambient multiply is split in two because as
+buffers) leaves 432.3 ps, on the path from the peak test stage to
+``o_word_ready``. The ambient multiply is split in two because as
 one 16 x 11 multiply it left 169 ps.
 
 Ranging
@@ -911,9 +921,10 @@ split into partial products in one stage and joined by adds in the next.
 ``GATE_START``, ``BIN_SHIFT``, ``RANGE_SCALE`` and ``OUT_SHIFT`` are copied
 into registers in every cycle, and the channel's ``RANGE_OFFSET``,
 ``COS_EL`` and ``SIN_EL`` are selected into registers one stage before their
-use, so no configuration input reaches an adder or a multiplier directly.
-The copies are exact because the configuration is static while ``ENABLE`` is
-set.
+use. ``AZ_OFFSET`` is the exception. The channel's entry is selected and
+added to the column azimuth in stage 15, straight from the configuration
+register. The copies are exact because the configuration is static while
+``ENABLE`` is set.
 
 Sine table
 ~~~~~~~~~~
