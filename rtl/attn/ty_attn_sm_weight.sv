@@ -29,7 +29,7 @@ module ty_attn_sm_weight
     output query_idx_t o_start_qidx
 );
 
-  localparam int unsigned W_AT = 4;
+  localparam int unsigned W_AT = 5;
   localparam int unsigned ROW_CNT_W = $clog2(WEIGHT_DEPTH + 1);
   localparam int unsigned QRY_CNT_W = $clog2(SM_QUERIES + 1);
   localparam int unsigned PROD_W = 48;
@@ -43,6 +43,8 @@ module ty_attn_sm_weight
   localparam int unsigned MUL_COLS = 2;
   localparam int unsigned MUL_ROWS = 3;
   localparam int unsigned PART_W = COL_W + ROW_W;
+  // The product is summed by columns first and then across, to keep each stage's adder short
+  localparam int unsigned COLSUM_W = PART_W + ROW_W * (MUL_ROWS - 1);
 
   typedef struct packed {
     logic                first;
@@ -126,41 +128,61 @@ module ty_attn_sm_weight
     end
   end
 
-  // Stage 3: product
-  logic [SM_LANES-1:0][ PROD_W-1:0] prod_r;
-  logic [SM_LANES-1:0][SHIFT_W-1:0] shift_2r;
-  logic [SM_LANES-1:0]              zero_2r;
+  // Stage 3: sum each column of partial products
+  logic [SM_LANES-1:0][MUL_COLS-1:0][COLSUM_W-1:0] colsum_r;
+  logic [SM_LANES-1:0][ SHIFT_W-1:0]               shift_2r;
+  logic [SM_LANES-1:0]                             zero_2r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
       for (int l = 0; l < SM_LANES; l++) begin
-        logic [PROD_W-1:0] product;
-        product = '0;
-        for (int j = 0; j < MUL_ROWS; j++) begin
-          for (int i = 0; i < MUL_COLS; i++) begin
-            product = product + (PROD_W'(part_r[l][j][i]) << (COL_W * i + ROW_W * j));
+        for (int i = 0; i < MUL_COLS; i++) begin
+          logic [COLSUM_W-1:0] column;
+          column = '0;
+          for (int j = 0; j < MUL_ROWS; j++) begin
+            column = column + (COLSUM_W'(part_r[l][j][i]) << (ROW_W * j));
           end
+          colsum_r[l][i] <= column;
         end
-        prod_r[l] <= product;
       end
       shift_2r <= shift_r;
       zero_2r  <= zero_r;
     end
   end
 
-  // Stage 4: round once to nearest even, saturate
-  logic [SM_LANES-1:0][WEIGHT_W-1:0] weight_r;
+  // Stage 4: product
+  logic [SM_LANES-1:0][ PROD_W-1:0] prod_r;
+  logic [SM_LANES-1:0][SHIFT_W-1:0] shift_3r;
+  logic [SM_LANES-1:0]              zero_3r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       for (int l = 0; l < SM_LANES; l++) begin
+        logic [PROD_W-1:0] product;
+        product = '0;
+        for (int i = 0; i < MUL_COLS; i++) begin
+          product = product + (PROD_W'(colsum_r[l][i]) << (COL_W * i));
+        end
+        prod_r[l] <= product;
+      end
+      shift_3r <= shift_2r;
+      zero_3r  <= zero_2r;
+    end
+  end
+
+  // Stage 5: round once to nearest even, saturate
+  logic [SM_LANES-1:0][WEIGHT_W-1:0] weight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      for (int l = 0; l < SM_LANES; l++) begin
         logic [PROD_W:0] kept;
         logic            sticky;
         logic [    17:0] rounded;
-        kept    = {1'b0, prod_r[l]} >> (shift_2r[l] - 1'b1);
-        sticky  = (prod_r[l] & ((PROD_W'(1) << (shift_2r[l] - 1'b1)) - 1'b1)) != '0;
+        kept    = {1'b0, prod_r[l]} >> (shift_3r[l] - 1'b1);
+        sticky  = (prod_r[l] & ((PROD_W'(1) << (shift_3r[l] - 1'b1)) - 1'b1)) != '0;
         rounded = 18'(kept >> 1) + 18'(kept[0] && (sticky || kept[1]));
-        if (zero_2r[l] || shift_2r[l] >= SHIFT_ZERO) weight_r[l] <= '0;
+        if (zero_3r[l] || shift_3r[l] >= SHIFT_ZERO) weight_r[l] <= '0;
         else if (rounded > 18'hffff) weight_r[l] <= 16'hffff;
         else weight_r[l] <= rounded[WEIGHT_W-1:0];
       end
@@ -273,7 +295,7 @@ module ty_attn_sm_weight
     rows_used_r <= ROW_CNT_W'(WEIGHT_DEPTH));
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    valid_r[2] && !zero_2r[0] |-> shift_2r[0] > 9'd1);
+    valid_r[3] && !zero_3r[0] |-> shift_3r[0] > 9'd1);
 `endif
 
 endmodule
