@@ -21,14 +21,18 @@ module ty_fp_add
 
   // Track the stage valids. Data flops load only behind a valid, so idle
   // lanes hold their value.
-  logic [FP_ADD_LAT-1:0] valid_r;
+  logic [FP_ADD_LAT-1:0] stage_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[FP_ADD_LAT-2:0], i_valid};
-  end
+  ty_valid_delay #(
+      .DEPTH(FP_ADD_LAT)
+  ) u_valid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_stage_valid(stage_valid)
+  );
 
-  assign o_valid = valid_r[FP_ADD_LAT-1];
+  assign o_valid = stage_valid[FP_ADD_LAT-1];
 
   // Stage 1: order by magnitude, exponent difference, coarse alignment
   logic                swap;
@@ -126,7 +130,7 @@ module ty_fp_add
   fp32_t           special_value_2r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[0]) begin
+    if (stage_valid[0]) begin
       sign_2r          <= sign_1r;
       exp_2r           <= exp_1r;
       sum_2r           <= sum;
@@ -172,7 +176,7 @@ module ty_fp_add
   fp32_t                   special_value_3r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
+    if (stage_valid[1]) begin
       sign_3r          <= sign_2r;
       norm_3r          <= norm;
       expo_3r          <= expo;
@@ -208,7 +212,7 @@ module ty_fp_add
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2]) o_s <= result;
+    if (stage_valid[2]) o_s <= result;
   end
 
 endmodule

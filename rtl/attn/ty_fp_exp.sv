@@ -59,14 +59,18 @@ module ty_fp_exp
 
   // Track the stage valids. Data flops load only behind a valid, so idle
   // lanes hold their value.
-  logic [FP_EXP_LAT-1:0] valid_r;
+  logic [FP_EXP_LAT-1:0] stage_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[FP_EXP_LAT-2:0], i_valid};
-  end
+  ty_valid_delay #(
+      .DEPTH(FP_EXP_LAT)
+  ) u_valid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_stage_valid(stage_valid)
+  );
 
-  assign o_valid = valid_r[FP_EXP_LAT-1];
+  assign o_valid = stage_valid[FP_EXP_LAT-1];
 
   // Stage 1: operand
   logic [FIX_W-1:0] fixed_r;
@@ -87,7 +91,7 @@ module ty_fp_exp
   logic                                        nan_2r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[0]) begin
+    if (stage_valid[0]) begin
       for (int j = 0; j < Y_ROWS; j++) begin
         for (int i = 0; i < Y_COLS; i++) begin
           y_part_r[j][i] <= Y_PART_W'(fixed_r[Y_COL_W*i+:Y_COL_W] * LOG2E_PART[j]);
@@ -120,7 +124,7 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
+    if (stage_valid[1]) begin
       y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
       flush_3r <= flush_2r;
       nan_3r   <= nan_2r;
@@ -137,7 +141,7 @@ module ty_fp_exp
   logic        nan_4r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2]) begin
+    if (stage_valid[2]) begin
       coarse_r <= EXP_COARSE[y_r[31:25]];
       delta_r  <= EXP_DELTA[y_r[24:18]];
       slope_r  <= EXP_SLOPE[y_r[24:18]];
@@ -158,7 +162,7 @@ module ty_fp_exp
   logic        nan_5r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
+    if (stage_valid[3]) begin
       linear_high_r <= rest_r[17:9] * slope_r;
       linear_low_r  <= rest_r[8:0] * slope_r;
       coarse_5r     <= coarse_r;
@@ -183,7 +187,7 @@ module ty_fp_exp
   assign linear_sum = {linear_high_r, 9'b0} + 42'(linear_low_r);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[4]) begin
+    if (stage_valid[4]) begin
       u_r       <= delta_5r + 25'(linear_sum[41:24]);
       coarse_6r <= coarse_5r;
       whole_6r  <= whole_5r;
@@ -204,7 +208,7 @@ module ty_fp_exp
   assign u_wide = (CU_ROWS * CU_ROW_W)'(u_r);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
+    if (stage_valid[5]) begin
       for (int j = 0; j < CU_ROWS; j++) begin
         for (int i = 0; i < CU_COLS; i++) begin
           cu_part_r[j][i] <= CU_PART_W'(coarse_6r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
@@ -241,7 +245,7 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[6]) begin
+    if (stage_valid[6]) begin
       frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
       whole_8r <= whole_7r;
       flush_8r <= flush_7r;
@@ -255,7 +259,7 @@ module ty_fp_exp
   logic     nan_9r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[7]) begin
+    if (stage_valid[7]) begin
       norm_r   <= fp_norm_q32(frac_r, -$signed({2'b00, whole_8r}));
       flush_9r <= flush_8r;
       nan_9r   <= nan_8r;
@@ -272,7 +276,7 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[8]) o_p <= result;
+    if (stage_valid[8]) o_p <= result;
   end
 
 endmodule

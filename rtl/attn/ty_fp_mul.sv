@@ -52,14 +52,18 @@ module ty_fp_mul
 
   // Track the stage valids. Data flops load only behind a valid, so idle
   // lanes hold their value.
-  logic [FP_MUL_LAT-1:0] valid_r;
+  logic [FP_MUL_LAT-1:0] stage_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[FP_MUL_LAT-2:0], i_valid};
-  end
+  ty_valid_delay #(
+      .DEPTH(FP_MUL_LAT)
+  ) u_valid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_stage_valid(stage_valid)
+  );
 
-  assign o_valid = valid_r[FP_MUL_LAT-1];
+  assign o_valid = stage_valid[FP_MUL_LAT-1];
 
   // Stage 1: partial products
   always_ff @(posedge i_clk) begin
@@ -96,7 +100,7 @@ module ty_fp_mul
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[0]) begin
+    if (stage_valid[0]) begin
       sign_2r    <= sign_r;
       expo_2r    <= expo_r;
       zero_2r    <= zero_r;
@@ -136,7 +140,7 @@ module ty_fp_mul
   logic               nan_3r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
+    if (stage_valid[1]) begin
       sign_3r      <= sign_2r;
       expo_3r      <= expo;
       keep_3r      <= keep;
@@ -168,7 +172,7 @@ module ty_fp_mul
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2]) o_p <= result;
+    if (stage_valid[2]) o_p <= result;
   end
 
 endmodule

@@ -44,14 +44,18 @@ module ty_fp_recip
 
   // Track the stage valids. Data flops load only behind a valid, so idle
   // lanes hold their value.
-  logic [FP_RECIP_LAT-1:0] valid_r;
+  logic [FP_RECIP_LAT-1:0] stage_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[FP_RECIP_LAT-2:0], i_valid};
-  end
+  ty_valid_delay #(
+      .DEPTH(FP_RECIP_LAT)
+  ) u_valid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_stage_valid(stage_valid)
+  );
 
-  assign o_valid = valid_r[FP_RECIP_LAT-1];
+  assign o_valid = stage_valid[FP_RECIP_LAT-1];
 
   // Stage 1: seed from the top eight mantissa bits
   logic        [23:0] man_r;
@@ -82,7 +86,7 @@ module ty_fp_recip
   recip_case_e                                           kind_2r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[0]) begin
+    if (stage_valid[0]) begin
       for (int j = 0; j < MY_ROWS; j++) begin
         for (int i = 0; i < MY_COLS; i++) begin
           my_part_r[j][i] <= MY_PART_W'(man_r[MY_COL_W*i+:MY_COL_W] * seed_wide[MY_ROW_W*j+:MY_ROW_W]);
@@ -116,7 +120,7 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
+    if (stage_valid[1]) begin
       err_r   <= err_full[32:7];
       seed_3r <= seed_2r;
       exp_3r  <= exp_2r;
@@ -138,7 +142,7 @@ module ty_fp_recip
   assign err_top = err_r[24:7];
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2]) begin
+    if (stage_valid[2]) begin
       square_high_r <= 27'(err_top) * 27'($signed(err_top[17:9]));
       square_low_r  <= 28'(err_top) * 28'($signed({1'b0, err_top[8:0]}));
       err_4r        <= err_r;
@@ -163,7 +167,7 @@ module ty_fp_recip
   assign square_full = (37'(square_high_r) <<< 9) + 37'(square_low_r);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
+    if (stage_valid[3]) begin
       sum_r   <= err_4r + 26'(square_full >>> 18);
       seed_5r <= seed_4r;
       exp_5r  <= exp_4r;
@@ -185,7 +189,7 @@ module ty_fp_recip
   recip_case_e                                           kind_6r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[4]) begin
+    if (stage_valid[4]) begin
       for (int j = 0; j < QY_ROWS; j++) begin
         prod_part_r[j][0] <= QY_PART_W'($signed(
             {1'b0, sum_r[QY_COL_W-1:0]}
@@ -225,7 +229,7 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
+    if (stage_valid[5]) begin
       frac_r  <= quot_full[48:16];
       exp_7r  <= exp_6r;
       sign_7r <= sign_6r;
@@ -239,7 +243,7 @@ module ty_fp_recip
   recip_case_e kind_8r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[6]) begin
+    if (stage_valid[6]) begin
       norm_r  <= fp_norm_q32(frac_r, 10'sd127 - $signed({2'b00, exp_7r}));
       sign_8r <= sign_7r;
       kind_8r <= kind_7r;
@@ -262,7 +266,7 @@ module ty_fp_recip
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[7]) o_r <= result;
+    if (stage_valid[7]) o_r <= result;
   end
 
 endmodule

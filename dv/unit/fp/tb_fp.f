@@ -1,4 +1,5 @@
 rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_valid_delay.sv
 rtl/attn/ty_fp_tables_pkg.sv
 rtl/attn/ty_attn_pkg.sv
 rtl/attn/ty_fp_add.sv
