@@ -2,6 +2,7 @@ rtl/pkg/ty_pta_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_valid_delay.sv
+rtl/common/ty_rr_arb.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
 rtl/common/ty_fifo_ram.sv

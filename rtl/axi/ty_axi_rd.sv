@@ -50,7 +50,6 @@ module ty_axi_rd
     logic [AXI_LEN_W-1:0] len;
   } ar_t;
 
-  logic     [     CLIENT_W-1:0] prio_r;
   logic     [     CLIENT_W-1:0] grant;
   logic                         grant_any;
   ar_t                          grant_ar;
@@ -68,22 +67,18 @@ module ty_axi_rd
   rd_beat_t                     beat_r;
   logic                         err_r;
 
-  // Round-robin grant from the priority pointer
-  always_comb begin
-    grant     = '0;
-    grant_any = 1'b0;
-    for (int step = RD_CLIENTS - 1; step >= 0; step--) begin
-      int unsigned position;
-      position = int'(prio_r) + step;
-      if (position >= RD_CLIENTS) position -= RD_CLIENTS;
-      for (int client = 0; client < RD_CLIENTS; client++) begin
-        if (position == client && i_req_valid[client]) begin
-          grant     = CLIENT_W'(client);
-          grant_any = 1'b1;
-        end
-      end
-    end
-  end
+  // Round-robin grant
+  ty_rr_arb #(
+    .CLIENTS(RD_CLIENTS)
+  ) u_arb (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_request    (i_req_valid),
+    .o_grant      (grant),
+    .o_grant_valid(grant_any),
+    .i_accept     (accept),
+    .o_accepted   (o_req_ready)
+  );
 
   // Select the granted request by comparison, so that no index passes the client count
   always_comb begin
@@ -98,19 +93,6 @@ module ty_axi_rd
   end
 
   assign accept = grant_any && ar_in_ready && !i_flush && i_rst_n;
-
-  always_comb begin
-    o_req_ready = '0;
-    o_req_ready[grant] = accept;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prio_r <= '0;
-    end else if (accept) begin
-      prio_r <= (grant == CLIENT_W'(RD_CLIENTS - 1)) ? '0 : grant + 1'b1;
-    end
-  end
 
   // Register the AR channel; an address already offered is never withdrawn
   ty_skid #(

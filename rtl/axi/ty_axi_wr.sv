@@ -74,7 +74,6 @@ module ty_axi_wr
   } buf_ent_t;
 
   // Request arbitration
-  logic     [  CLIENT_W-1:0]            prio_r;
   logic     [  CLIENT_W-1:0]            grant;
   logic                                 grant_any;
   burst_t                               grant_burst;
@@ -129,22 +128,18 @@ module ty_axi_wr
   logic     [WR_CLIENTS-1:0]            done_err_r;
   logic                                 err_r;
 
-  // Round-robin grant from the priority pointer
-  always_comb begin
-    grant     = '0;
-    grant_any = 1'b0;
-    for (int step = WR_CLIENTS - 1; step >= 0; step--) begin
-      int unsigned position;
-      position = int'(prio_r) + step;
-      if (position >= WR_CLIENTS) position -= WR_CLIENTS;
-      for (int client = 0; client < WR_CLIENTS; client++) begin
-        if (position == client && i_req_valid[client]) begin
-          grant     = CLIENT_W'(client);
-          grant_any = 1'b1;
-        end
-      end
-    end
-  end
+  // Round-robin grant
+  ty_rr_arb #(
+    .CLIENTS(WR_CLIENTS)
+  ) u_arb (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_request    (i_req_valid),
+    .o_grant      (grant),
+    .o_grant_valid(grant_any),
+    .i_accept     (accept),
+    .o_accepted   (o_req_ready)
+  );
 
   // Reserve room for every beat at acceptance
   assign grant_beats = FILL_W'(i_req[grant].len) + 1'b1;
@@ -153,19 +148,6 @@ module ty_axi_wr
   assign grant_burst.addr = i_req[grant].addr;
   assign grant_burst.len = i_req[grant].len;
   assign accept = grant_any && grant_fits && req_q_ready && !i_flush && i_rst_n;
-
-  always_comb begin
-    o_req_ready = '0;
-    o_req_ready[grant] = accept;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prio_r <= '0;
-    end else if (accept) begin
-      prio_r <= (grant == CLIENT_W'(WR_CLIENTS - 1)) ? '0 : grant + 1'b1;
-    end
-  end
 
   ty_fifo #(
     .DATA_W($bits(burst_t)),
