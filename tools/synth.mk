@@ -59,3 +59,8 @@ PNR_NETLIST = $(2)/results/asap7/$(1)/base/6_final.v
 # Equivalence of a synthesized or routed netlist to the RTL, with the macros compared at their pins
 # $(call EQUIV_RUN,top,netlist,synthesis stages,work folder,file lists)
 EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" tools/equiv-run $(1) $(2) $(3) $(4) $(5)
+
+# Equivalence of a routed netlist to the RTL in two proofs: the synthesized netlist against the RTL,
+# then the routed netlist against the synthesized one, register by register
+# $(call PNR_EQUIV_RUN,top,synthesized netlist,synthesis stages,routed netlist,work folder,file lists)
+PNR_EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" tools/equiv-pnr $(1) $(2) $(3) $(4) $(5) $(6)
