@@ -76,7 +76,7 @@ equiv: synth
 
 # Sources behind each unit, so that pnr-all redoes only the units whose sources changed
 PNR_COMMON     := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
-  $(wildcard syn/*.sdc syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run
+  $(wildcard syn/*.sdc syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run tools/equiv-pnr
 pnr_sources     = $(PNR_COMMON) $(wildcard $(PNR_SOURCES_$(1)))
 PNR_SOURCES_ty_regs   := rtl/cmd/ty_regs.sv
 PNR_SOURCES_ty_cmd    := rtl/cmd/ty_cmd.sv rtl/cmd/ty_cmd_check.sv
@@ -98,17 +98,23 @@ PNR_SYNTH_SOURCES = $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
 $(SYNTH_DIR)/$(UNIT).v: $(PNR_SYNTH_SOURCES)
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
 
+# Netlist and stages that a layout starts from, kept beside it so that a later synthesis of the
+# unit cannot change what its proof compares
+PNR_SYNTH := $(PNR_DIR)/synth
+
 # Layout of one unit to GDS, then the routed netlist against its RTL
 pnr: $(SYNTH_DIR)/$(UNIT).v
 	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
+	mkdir -p $(PNR_SYNTH)
 	git describe --always --dirty > $(PNR_DIR)/commit.txt
-	$(call PNR_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(PNR_DIR),finish)
-	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+	cp $(SYNTH_DIR)/$(UNIT).v $(PNR_SYNTH)/$(UNIT).v
+	cp -r $(SYNTH_DIR)/stages $(PNR_SYNTH)/stages
+	$(call PNR_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_DIR),finish)
+	$(call PNR_EQUIV_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_SYNTH)/stages,$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(PNR_DIR)/equiv,$(SYNTH_F))
 
 # Routed netlist against its RTL again, without a new layout
 pnr-equiv:
-	$(call EQUIV_RUN,$(UNIT),$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(SYNTH_F))
+	$(call PNR_EQUIV_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_SYNTH)/stages,$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(PNR_DIR)/equiv,$(SYNTH_F))
 
 # Units laid out one by one, the selector last
 PNR_UNITS ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
