@@ -147,9 +147,11 @@ module ty_attn_mac
     end
   end
 
+  // Select the first beat after the adder, so the wide fan-out of first_r
+  // settles while the sum ripples
   always_ff @(posedge i_clk) begin
     if (av_r[2]) begin
-      for (int c = 0; c < MAX_C; c++) acc_r[c] <= (first_r[2] ? '0 : acc_r[c]) + chan_r[c];
+      for (int c = 0; c < MAX_C; c++) acc_r[c] <= first_r[2] ? chan_r[c] : acc_r[c] + chan_r[c];
     end
   end
 
