@@ -33,6 +33,7 @@ module ty_attn_mac
   localparam int unsigned S4 = MAX_C / 4;
   localparam int unsigned S16 = MAX_C / 16;
   localparam int unsigned HEAD_W = $clog2(MAX_H);
+  localparam int unsigned HALF_W = ACC_W / 2;
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -64,7 +65,7 @@ module ty_attn_mac
   logic    [GROUPS-1:0][MAX_C-1:0][7:0] op_b_r;
   logic    [       4:0]                 qk_r;
   logic    [       2:0]                 av_r;
-  logic    [       2:0]                 first_r;
+  logic    [       1:0]                 first_r;
   logic    [       2:0]                 last_r;
   qk_tag_t [       4:0]                 tag_r;
 
@@ -88,7 +89,7 @@ module ty_attn_mac
   end
 
   always_ff @(posedge i_clk) begin
-    first_r <= {first_r[1:0], i_av_first};
+    first_r <= {first_r[0], i_av_first};
     last_r  <= {last_r[1:0], i_av_last};
     if (i_qk_valid && !i_av_valid) tag_r[0] <= i_qk_tag;
     for (int i = 1; i < 5; i++) if (qk_r[i-1]) tag_r[i] <= tag_r[i-1];
@@ -107,9 +108,14 @@ module ty_attn_mac
     end
   end
 
-  // Stage 2: sums of four products, and each channel's byte sum
-  logit_t                  sum4_r[GROUPS] [S4];
-  logic signed [ACC_W-1:0] chan_r[ MAX_C];
+  // Stage 2: sums of four products, and each channel's byte sum. Each
+  // channel takes its own kept copy of the first-beat flag, because a single
+  // flop driving every accumulator bit missed the clock after the layout
+  // estimate, and synthesis joins copies that are not kept.
+  logit_t                  sum4_r      [GROUPS] [S4];
+  logic signed [ACC_W-1:0] chan_r      [ MAX_C];
+  (* keep *)
+  logic        [MAX_C-1:0] chan_first_r;
 
   always_ff @(posedge i_clk) begin
     if (qk_r[1]) begin
@@ -124,6 +130,7 @@ module ty_attn_mac
       for (int c = 0; c < MAX_C; c++) begin
         chan_r[c] <= ACC_W'(prod_r[0][c]) + ACC_W'(prod_r[2][c])
             + (ACC_W'(prod_r[1][c]) <<< 8) + (ACC_W'(prod_r[3][c]) <<< 8);
+        chan_first_r[c] <= first_r[1];
       end
     end
   end
@@ -133,7 +140,9 @@ module ty_attn_mac
   logit_t                  sum4_hold_r[GROUPS] [MAX_H];
   logit_t                  sum8_r     [GROUPS] [ S4/2];
   logit_t                  sum16_r    [GROUPS] [  S16];
-  logic signed [ACC_W-1:0] acc_r      [ MAX_C];
+  logic        [HALF_W-1:0] acc_lo_r   [ MAX_C];
+  logic        [HALF_W-1:0] acc_hi_r   [ MAX_C];
+  logic        [ MAX_C-1:0] acc_carry_r;
 
   always_ff @(posedge i_clk) begin
     if (qk_r[2]) begin
@@ -147,11 +156,19 @@ module ty_attn_mac
     end
   end
 
-  // Select the first beat after the adder, so the wide fan-out of first_r
-  // settles while the sum ripples
+  // Keep each accumulator as two halves with the carry between them
+  // registered, to halve the add behind the first-beat clear. The upper half
+  // takes the carry on the next beat, and the output adds the last one.
   always_ff @(posedge i_clk) begin
     if (av_r[2]) begin
-      for (int c = 0; c < MAX_C; c++) acc_r[c] <= first_r[2] ? chan_r[c] : acc_r[c] + chan_r[c];
+      for (int c = 0; c < MAX_C; c++) begin
+        logic [HALF_W:0] low;
+        low = {1'b0, chan_first_r[c] ? HALF_W'(0) : acc_lo_r[c]} + {1'b0, chan_r[c][HALF_W-1:0]};
+        acc_lo_r[c]    <= low[HALF_W-1:0];
+        acc_carry_r[c] <= low[HALF_W];
+        acc_hi_r[c]    <= (chan_first_r[c] ? HALF_W'(0) : acc_hi_r[c] + HALF_W'(acc_carry_r[c]))
+            + chan_r[c][ACC_W-1:HALF_W];
+      end
     end
   end
 
@@ -189,7 +206,7 @@ module ty_attn_mac
   end
 
   always_comb begin
-    for (int c = 0; c < MAX_C; c++) o_acc[c] = acc_r[c];
+    for (int c = 0; c < MAX_C; c++) o_acc[c] = {acc_hi_r[c] + HALF_W'(acc_carry_r[c]), acc_lo_r[c]};
   end
 
 `ifndef SYNTHESIS
