@@ -2,17 +2,16 @@
 """Top-level test runner"""
 
 import argparse
-import concurrent.futures
-import os
 import re
-import shutil
-import subprocess
 import sys
-import time
-from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+
+from dv import runner  # noqa: E402
+
 TEST_LIST = ROOT / "dv" / "tests" / "tests.txt"
 CASES = ROOT / "dv" / "tests" / "cases"
 BUILD = ROOT / "build" / "tests"
@@ -21,30 +20,9 @@ GATE_FILELIST = "dv/tb/tb_gate.f"
 GATE_BUILD = ROOT / "build" / "gate"
 SIM_RUN = "tools/sim-run"
 DESIGN_TOP = "ty_pta_top"
-TAIL_LINES = 20
 PARAM_RE = re.compile(r"^[A-Z][A-Z0-9_]*=\S+$")
 PLUSARG_RE = re.compile(r"^\+(lat_min|lat_max|ooo|ar_bp|aw_bp|w_bp|r_gap|b_lat|max_cycles"
                         r"|reset_cycles)=\d+$")
-
-
-@dataclass
-class Test:
-    name: str
-    case: str
-    seed: int
-    plusargs: list
-    params: list
-    known: str
-    line_no: int
-
-
-@dataclass
-class Outcome:
-    test: Test
-    passed: bool
-    reason: str = ""
-    tail: list = field(default_factory=list)
-    seconds: float = 0.0
 
 
 # The design's flops and memories start from random values drawn from each test's seed.
@@ -56,113 +34,18 @@ netlist = None
 
 
 def parse_list(path):
-    """Read the test list; every malformed line is an error."""
-    tests = []
-    errors = []
-    names = set()
-    for line_no, raw in enumerate(path.read_text().splitlines(), 1):
-        text = raw
-        known = ""
-        if "#" in text:
-            text, comment = text.split("#", 1)
-            comment = comment.strip()
-            if comment.startswith("known:"):
-                known = comment[len("known:"):].strip() or "no reason given"
-        words = text.split()
-        if not words:
-            continue
-        if len(words) < 3:
-            errors.append(f"{path.name} line {line_no}: needs NAME CASE SEED")
-            continue
-        name, case, seed_text = words[:3]
-        try:
-            seed = int(seed_text, 0)
-        except ValueError:
-            errors.append(f"{path.name} line {line_no}: bad seed '{seed_text}'")
-            continue
-        plusargs = []
-        params = []
-        bad = [w for w in words[3:] if not PLUSARG_RE.match(w) and not PARAM_RE.match(w)]
-        for word in words[3:]:
-            if PLUSARG_RE.match(word):
-                plusargs.append(word)
-            elif PARAM_RE.match(word):
-                params.append(word)
-        if bad:
-            errors.append(f"{path.name} line {line_no}: cannot use {' '.join(bad)}")
-            continue
-        if name in names:
-            errors.append(f"{path.name} line {line_no}: test '{name}' listed twice")
-            continue
-        names.add(name)
-        tests.append(Test(name, case, seed, plusargs, params, known, line_no))
-    return tests, errors
-
-
-def tail(path, lines=TAIL_LINES):
-    try:
-        return path.read_text(errors="replace").splitlines()[-lines:]
-    except OSError:
-        return [f"({path} not written)"]
-
-
-def last_line(path):
-    for line in reversed(tail(path, 5)):
-        if line.strip():
-            return line.strip()
-    return ""
-
-
-def run_step(command, log_path, timeout):
-    """Run one step from the repository root; return an error text or ''."""
-    with open(log_path, "w") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return f"timed out after {timeout} s"
-        except OSError as error:
-            return f"could not start: {error}"
-    if result.returncode != 0:
-        return f"exit status {result.returncode}"
-    return ""
+    return runner.parse_list(path, PLUSARG_RE, PARAM_RE)
 
 
 def run_test(test, timeout):
-    start = time.monotonic()
     out_dir = (GATE_BUILD if netlist else BUILD) / test.name
     rel_dir = out_dir.relative_to(ROOT)
-    case_json = CASES / f"{test.case}.json"
-    case_rel = case_json.relative_to(ROOT)
 
-    def failed(reason, log_path):
-        lines = [f"--- {log_path.relative_to(ROOT)}"] + tail(log_path)
-        return Outcome(test, False, reason, lines, time.monotonic() - start)
-
-    # Start from an empty folder so that no old result is read
-    shutil.rmtree(out_dir, ignore_errors=True)
-    out_dir.mkdir(parents=True)
-    if not case_json.is_file():
-        return Outcome(test, False, f"missing case file {case_rel}", [],
-                       time.monotonic() - start)
-
-    # Generate the case
-    gen_log = out_dir / "gen.log"
-    error = run_step([sys.executable, "-m", "dv.model.gen_case", str(case_rel),
-                      "--seed", str(test.seed), "--out", str(rel_dir)], gen_log, timeout)
-    if error:
-        return failed(f"case generation: {error}", gen_log)
-
-    # Simulate
-    sim_out = out_dir / "sim.out"
-    sim_log = out_dir / "sim.log"
+    # Build the simulator command for the netlist or the RTL
     command = [SIM_RUN]
     if netlist:
         if test.params:
-            return Outcome(test, False, "the netlist is synthesized with default parameters",
-                           [], time.monotonic() - start)
+            return runner.Outcome(test, False, "the netlist is synthesized with default parameters")
         command += ["--cell-models", GATE_FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
         command += test.plusargs + [netlist]
     else:
@@ -170,36 +53,14 @@ def run_test(test, timeout):
             command += ["--random-start", DESIGN_TOP]
         command += [FILELIST, "tb_top", str(test.seed), f"+dir={rel_dir}"]
         command += test.plusargs + [f"-G{param}" for param in test.params]
-    error = run_step(command, sim_out, timeout)
-    if error:
-        return failed(f"simulation: {error}", sim_out)
-    verdict = last_line(sim_log)
-    if verdict != "SIM PASS":
-        return failed(f"simulation: sim.log ends '{verdict or 'empty'}'", sim_out)
 
-    # Check the results against the model
-    check_log = out_dir / "check.log"
-    error = run_step([sys.executable, "-m", "dv.model.check_case", str(case_rel),
-                      "--dir", str(rel_dir)], check_log, timeout)
-    if error:
-        return failed(f"check: {error}", check_log)
-    if not any(line.strip() == "CHECK PASS" for line in tail(check_log, 100000)):
-        return failed("check: no CHECK PASS line", check_log)
-
-    return Outcome(test, True, "", [], time.monotonic() - start)
+    return runner.run_case(test, ROOT, out_dir, CASES / f"{test.case}.json", "dv.model", command,
+                           timeout)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests.")
-    parser.add_argument("-k", dest="patterns", action="append", default=[],
-                        help="run only tests whose name matches this regular expression")
-    parser.add_argument("-j", dest="jobs", type=int, default=len(os.sched_getaffinity(0)),
-                        help="tests run in parallel")
-    parser.add_argument("--list", default=str(TEST_LIST), help="test list")
-    parser.add_argument("--timeout", type=int, default=1800,
-                        help="wall-clock limit of each step in seconds")
-    parser.add_argument("--x-start", action="store_true",
-                        help="start the design from unknown values, not from random ones")
+    runner.add_arguments(parser, timeout=1800, test_list=TEST_LIST)
     parser.add_argument("--netlist", help="run this synthesized netlist of ty_pta_top from "
                         "unknown values, with the cell models, in place of the RTL")
     args = parser.parse_args()
@@ -207,63 +68,19 @@ def main():
     random_start = not args.x_start and not args.netlist
     if args.netlist:
         if not Path(args.netlist).is_file():
-            print(f"cannot read netlist {args.netlist}")
-            print("0 passed, 1 failed")
-            return 1
+            return runner.give_up(f"cannot read netlist {args.netlist}")
         netlist = str(Path(args.netlist).resolve())
 
-    list_path = Path(args.list)
-    if not list_path.is_file():
-        print(f"cannot read test list {list_path}")
-        print("0 passed, 1 failed")
-        return 1
-    tests, errors = parse_list(list_path)
-    for error in errors:
-        print(f"FAIL {error}")
-    if args.patterns:
-        tests = [t for t in tests if any(re.search(p, t.name) for p in args.patterns)]
-    if not tests and not errors:
-        print("no test selected")
-        print("0 passed, 1 failed")
+    # Read and select the tests
+    tests, errors = runner.read_list(Path(args.list), args.patterns, parse_list)
+    if tests is None:
         return 1
 
+    # Run them
     start = "random start state" if random_start else "unknown start state"
     design = f"netlist {args.netlist}" if netlist else "RTL"
     print(f"running {len(tests)} tests, {args.jobs} at a time, {design}, {start}", flush=True)
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, t, args.timeout): t for t in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                outcome = future.result()
-            except Exception as error:  # a crash of the runner itself is a failure
-                outcome = Outcome(test, False, f"runner error: {error!r}")
-            outcomes.append(outcome)
-            seconds = f"{outcome.seconds:.0f} s"
-            if outcome.passed and test.known:
-                print(f"KNOWN-PASS {test.name} ({seconds}): listed as known ({test.known})",
-                      flush=True)
-            elif outcome.passed:
-                print(f"PASS {test.name} ({seconds})", flush=True)
-            else:
-                label = "KNOWN-FAIL" if test.known else "FAIL"
-                print(f"{label} {test.name} ({seconds}): {outcome.reason}", flush=True)
-                if test.known:
-                    print(f"  known issue: {test.known}")
-                for line in outcome.tail:
-                    print(f"  | {line}")
-                sys.stdout.flush()
-
-    failed_names = sorted(o.test.name for o in outcomes if not o.passed and not o.test.known)
-    if failed_names:
-        print("failed: " + " ".join(failed_names))
-    passed = sum(o.passed for o in outcomes)
-    known_failed = sum(not o.passed and bool(o.test.known) for o in outcomes)
-    failed = sum(not o.passed and not o.test.known for o in outcomes) + len(errors)
-    print(f"{known_failed} known failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return runner.run_all(tests, lambda test: run_test(test, args.timeout), args.jobs, errors)
 
 
 if __name__ == "__main__":

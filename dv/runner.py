@@ -1,0 +1,236 @@
+# Shared test runner steps
+
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+
+TAIL_LINES = 20
+
+
+@dataclass
+class Test:
+    name: str
+    case: str
+    seed: int
+    plusargs: list
+    params: list
+    known: str
+    line_no: int
+
+
+@dataclass
+class Outcome:
+    test: object
+    passed: bool
+    reason: str = ""
+    tail: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+    seconds: float = 0.0
+
+
+def parse_list(path, plusarg_re, param_re=None):
+    """Read a test list; every malformed line is an error."""
+    tests = []
+    errors = []
+    names = set()
+    for line_no, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw
+        known = ""
+        if "#" in text:
+            text, comment = text.split("#", 1)
+            comment = comment.strip()
+            if comment.startswith("known:"):
+                known = comment[len("known:"):].strip() or "no reason given"
+        words = text.split()
+        if not words:
+            continue
+        if len(words) < 3:
+            errors.append(f"{path.name} line {line_no}: needs NAME CASE SEED")
+            continue
+        name, case, seed_text = words[:3]
+        try:
+            seed = int(seed_text, 0)
+        except ValueError:
+            errors.append(f"{path.name} line {line_no}: bad seed '{seed_text}'")
+            continue
+
+        # Sort the options into plusargs and parameters
+        plusargs = [w for w in words[3:] if plusarg_re.match(w)]
+        params = [w for w in words[3:]
+                  if param_re and param_re.match(w) and not plusarg_re.match(w)]
+        bad = [w for w in words[3:] if w not in plusargs and w not in params]
+        if bad:
+            errors.append(f"{path.name} line {line_no}: cannot use {' '.join(bad)}")
+            continue
+        if name in names:
+            errors.append(f"{path.name} line {line_no}: test '{name}' listed twice")
+            continue
+        names.add(name)
+        tests.append(Test(name, case, seed, plusargs, params, known, line_no))
+    return tests, errors
+
+
+def tail(path, lines=TAIL_LINES):
+    try:
+        return path.read_text(errors="replace").splitlines()[-lines:]
+    except OSError:
+        return [f"({path} not written)"]
+
+
+def last_line(path):
+    for line in reversed(tail(path, 5)):
+        if line.strip():
+            return line.strip()
+    return ""
+
+
+def run_step(command, log_path, timeout, cwd):
+    """Run one step in cwd with its output in log_path; return an error text or ''."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return f"timed out after {timeout} s"
+        except OSError as error:
+            return f"could not start: {error}"
+    if result.returncode != 0:
+        return f"exit status {result.returncode}"
+    return ""
+
+
+def run_case(test, root, out_dir, case_json, model, sim_command, timeout):
+    """Generate the case with the model package, simulate it and check the results."""
+    start = time.monotonic()
+    rel_dir = out_dir.relative_to(root)
+    case_rel = case_json.relative_to(root)
+
+    def failed(reason, log_path):
+        lines = [f"--- {log_path.relative_to(root)}"] + tail(log_path)
+        return Outcome(test, False, reason, lines, seconds=time.monotonic() - start)
+
+    # Start from an empty folder so that no old result is read
+    shutil.rmtree(out_dir, ignore_errors=True)
+    out_dir.mkdir(parents=True)
+    if not case_json.is_file():
+        return Outcome(test, False, f"missing case file {case_rel}",
+                       seconds=time.monotonic() - start)
+
+    # Generate the case
+    gen_log = out_dir / "gen.log"
+    error = run_step([sys.executable, "-m", f"{model}.gen_case", str(case_rel),
+                      "--seed", str(test.seed), "--out", str(rel_dir)], gen_log, timeout, root)
+    if error:
+        return failed(f"case generation: {error}", gen_log)
+
+    # Simulate
+    sim_out = out_dir / "sim.out"
+    error = run_step(sim_command, sim_out, timeout, root)
+    if error:
+        return failed(f"simulation: {error}", sim_out)
+    verdict = last_line(out_dir / "sim.log")
+    if verdict != "SIM PASS":
+        return failed(f"simulation: sim.log ends '{verdict or 'empty'}'", sim_out)
+
+    # Check the results against the model
+    check_log = out_dir / "check.log"
+    error = run_step([sys.executable, "-m", f"{model}.check_case", str(case_rel),
+                      "--dir", str(rel_dir)], check_log, timeout, root)
+    if error:
+        return failed(f"check: {error}", check_log)
+    if not any(line.strip() == "CHECK PASS" for line in tail(check_log, 100000)):
+        return failed("check: no CHECK PASS line", check_log)
+
+    return Outcome(test, True, seconds=time.monotonic() - start)
+
+
+def add_arguments(parser, timeout, test_list=None, jobs=None):
+    parser.add_argument("-k", dest="patterns", action="append", default=[],
+                        help="run only tests whose name matches this regular expression")
+    parser.add_argument("-j", dest="jobs", type=int, default=jobs or len(os.sched_getaffinity(0)),
+                        help="tests run in parallel")
+    if test_list:
+        parser.add_argument("--list", default=str(test_list), help="test list")
+    parser.add_argument("--timeout", type=int, default=timeout,
+                        help="wall-clock limit of each step in seconds")
+    parser.add_argument("--x-start", action="store_true",
+                        help="start the design from unknown values, not from random ones")
+
+
+def give_up(message):
+    print(message)
+    print("0 passed, 1 failed")
+    return 1
+
+
+def select(tests, patterns):
+    return [t for t in tests if any(re.search(p, t.name) for p in patterns)] if patterns else tests
+
+
+def read_list(list_path, patterns, parse):
+    """Read and select the tests; return them and the list errors, or None if none can run."""
+    if not list_path.is_file():
+        give_up(f"cannot read test list {list_path}")
+        return None, []
+    tests, errors = parse(list_path)
+    for error in errors:
+        print(f"FAIL {error}")
+    tests = select(tests, patterns)
+    if not tests and not errors:
+        give_up("no test selected")
+        return None, []
+    return tests, errors
+
+
+def run_all(tests, run_one, jobs, errors=(), began=None):
+    """Run the tests, print each outcome as it ends, then the totals; return the exit status."""
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = {pool.submit(run_one, t): t for t in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                outcome = future.result()
+            except Exception as error:  # a crash of the runner itself is a failure
+                outcome = Outcome(test, False, f"runner error: {error!r}")
+            outcomes.append(outcome)
+            print_outcome(outcome)
+
+    # Print the totals, last the line that CI reads
+    failed_names = sorted(o.test.name for o in outcomes if not o.passed and not o.test.known)
+    if failed_names:
+        print("failed: " + " ".join(failed_names))
+    passed = sum(o.passed for o in outcomes)
+    known_failed = sum(not o.passed and bool(o.test.known) for o in outcomes)
+    failed = sum(not o.passed and not o.test.known for o in outcomes) + len(errors)
+    if began is not None:
+        print(f"wall time {time.monotonic() - began:.0f} s")
+    print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
+def print_outcome(outcome):
+    test = outcome.test
+    seconds = f"{outcome.seconds:.0f} s"
+    if outcome.passed and test.known:
+        print(f"KNOWN-PASS {test.name} ({seconds}): listed as known ({test.known})")
+    elif outcome.passed:
+        print(f"PASS {test.name} ({seconds})")
+    else:
+        label = "KNOWN-FAIL" if test.known else "FAIL"
+        print(f"{label} {test.name} ({seconds}): {outcome.reason}")
+        if test.known:
+            print(f"  known issue: {test.known}")
+        for line in outcome.tail:
+            print(f"  | {line}")
+    for line in outcome.notes:
+        print(f"  {line}")
+    sys.stdout.flush()
