@@ -42,13 +42,13 @@ BLOCK = "pta"
 # first) and its summary line
 LHR_RUNNERS = {
     "hist": ("dv/lhr/unit/hist/run_hist.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
-             ["build/unit/{name}/sim.log"], r"^1 passed, 0 failed$"),
+             ["build/lhr_unit/{name}/sim.log"], r"^1 passed, 0 failed$"),
     "peak": ("dv/lhr/unit/peak/run_peak.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
-             ["build/lhr_peak/{name}/sim.log"], r"^1 passed, 0 failed$"),
+             ["build/lhr_unit/{name}/sim.log"], r"^1 passed, 0 failed$"),
     "range": ("dv/lhr/unit/range/run_range.py", ["--seed", "{seed}"],
-              ["build/lhr_unit/range_s{seed}/sim.log"], r"^range: 1 of 1 passed$"),
+              ["build/lhr_unit/range_s{seed}/sim.log"], r"^1 passed, 0 failed$"),
     "wr": ("dv/lhr/unit/wr/run_wr.py", ["--seed", "{seed}"],
-           ["build/lhr_unit/wr_s{seed}/sim.log"], r"^wr: 1 of 1 passed$"),
+           ["build/lhr_unit/wr_s{seed}/sim.log"], r"^1 passed, 0 failed$"),
     "top": ("dv/lhr/run_tests.py", ["-k", "^{name}$", "-j", "1", "--timeout", "{timeout}"],
             ["build/lhr_tests/{name}/sim.out", "build/lhr_tests/{name}/check.log"],
             r"^1 passed, 0 failed$"),
