@@ -19,7 +19,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
-from dv import run_tests  # noqa: E402
+from dv import run_tests, runner  # noqa: E402
 
 OUT = ROOT / "build" / "coverage"
 OBJ = OUT / "obj"
@@ -200,7 +200,7 @@ def run_top(test, build, timeout):
     error = run_step(command, out_dir / "sim.out", timeout)
     if error:
         return done(f"simulation: {error}")
-    verdict = run_tests.last_line(out_dir / "sim.log")
+    verdict = runner.last_line(out_dir / "sim.log")
     if verdict != "SIM PASS":
         return done(f"simulation: sim.log ends '{verdict or 'empty'}'")
 
