@@ -133,10 +133,12 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 | Line and branch coverage of the RTL | 90 % | 99.8 % and 99.6 %, 23 of 23 cover points | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more | +0.1 ps (layout estimate -10.5 ps) | make synth |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12, ty_attn and 8 others at earlier commits | make pnr-all |
-| Top-level test on the synthesized netlist | passes | passes (attn_k8_single_page, 2.4 minutes) | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known | make gate-reset |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more | -12.8 ps (missed), layout estimate -5.8 ps, at commit b5d06f7 | make synth |
+| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +37.3 ps, layout estimate +28.6 ps, at commit b5d06f7 | make synth UNIT=ty_attn |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 at commit 22b4773 | make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | 11 of 12 at commit 22b4773, ty_attn included, each through its synthesized netlist; ty_kvc is proved only against its synthesized netlist | make pnr-all, make pnr-equiv |
+| Top-level test on the synthesized netlist | passes | passes at commit fee51b2 (attn_k8_single_page, 2.4 minutes), not run at 22b4773 | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commit fee51b2, not run at 22b4773 | make gate-reset |
 | CI run (`.ci/run`, 8 cores) | about 30 minutes | 19.6 minutes | |
 
 ## Known issues
@@ -153,11 +155,13 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   the read port carries only 8.9 beats a query (6.5 with every page fetched
   once). The replacement model predicts 1.54 for the distance classes and
   1.43 for the best possible order. The test is a listed known failure.
-- The cache's distance classes and victim hint (ty_kvc_class and the hint
-  stages of ty_kvc_lru) were synthesized alone at the slow corner
-  (make synth UNIT=ty_kvc, +58.1 ps, +14.7 ps after the layout estimate) but
-  not laid out, and the whole design was not synthesized again. The layout
-  figures in syn/README.rst are of the release RTL.
+- The whole design was not synthesized at commit 22b4773, the commit of the
+  layouts, so the cache's distance classes and victim hint have not been
+  timed in the whole design. Both runs of make synth on that commit were
+  stopped to leave memory for the ty_attn layout. For the same reason
+  make gate-test and make gate-reset were not run on it, and their last
+  passes are of the release RTL (fee51b2). A third run, followed by both
+  gate-level runs, was started after the layouts and is not recorded here.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
   read port cannot carry 16 cycles a query. The test is a listed known
@@ -176,21 +180,27 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
   harness.
 - The units are laid out alone, so a path between two units is timed only
-  against the port budgets. Every unit is routed with no DRC
-  violation and positive setup and hold slack at WC and BC, but only ty_dist,
-  ty_out and ty_kvc were laid out from the release RTL. ty_attn was laid out
-  before its datapath registers gained their idle enables, and its rerun was
-  stopped by the machine running out of memory. The other units were laid
-  out before the FIFO RAM wrappers held their reads off in reset.
-  syn/README.rst gives each unit's commit.
-- The routed netlists of ty_attn (at its earlier commit) and of ty_kvc (at
-  the release RTL) have no equivalence proof, because the check gave no
-  answer within its budget of 1,800 s and 2,400 s. Every other routed unit
-  is proved equal to its RTL.
-- The whole design meets 384 MHz before layout by only 0.1 ps, and the
-  layout estimate misses by 10.5 ps on a path inside the softmax weight
-  multiply. The figure moves by tens of ps between runs of nearly the same
-  RTL, and ty_attn's own layout meets with +433.6 ps.
+  against the port budgets. Every unit was laid out at commit 22b4773 (make pnr-all) with every net
+  routed, no DRC violation and positive setup and hold slack at WC and BC.
+  The global route of ty_attn was stopped by the machine running out of
+  memory, and the run was continued from its clock tree result with the
+  same netlist and settings. syn/README.rst gives the figures.
+- The routed ty_kvc netlist of 22b4773 has no proof against its RTL. The
+  routed netlist is proved equal to its synthesized netlist, but the proof
+  of the synthesized netlist against the RTL was stopped after 903 s of its
+  1,800 s budget to leave memory for the ty_attn layout. On the cache RTL
+  before 22b4773 that step gave no answer twice (no relation found between
+  the registers after 1,696 s, and with the reset named, its 1,500 s budget
+  used up). A second run of the step on 22b4773 was started after the
+  layouts and is not recorded here.
+- The whole design misses 384 MHz before layout by 12.8 ps at commit
+  b5d06f7 (make synth), from the sum of the second softmax pass to its
+  per-head maximum, and its layout estimate misses by 5.8 ps in the MAC
+  lanes' logit tree. The softmax weight multiply and the MAC accumulators,
+  which missed in earlier runs, were split in the RTL and are no longer
+  among the worst paths. Several other ty_attn paths stay within a few tens
+  of ps of the clock, and which one is worst moves from run to run.
+  ty_attn alone meets with +37.3 ps (+28.6 ps after the estimate).
 
 # Tychy-LHR
 
