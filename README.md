@@ -187,12 +187,11 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   same netlist and settings. syn/README.rst gives the figures.
 - The routed ty_kvc netlist of 22b4773 has no proof against its RTL. The
   routed netlist is proved equal to its synthesized netlist, but the proof
-  of the synthesized netlist against the RTL was stopped after 903 s of its
-  1,800 s budget to leave memory for the ty_attn layout. On the cache RTL
-  before 22b4773 that step gave no answer twice (no relation found between
-  the registers after 1,696 s, and with the reset named, its 1,500 s budget
-  used up). A second run of the step on 22b4773 was started after the
-  layouts and is not recorded here.
+  of the synthesized netlist against the RTL gave no answer. Its first run
+  was stopped after 903 s to leave memory for the ty_attn layout, and its
+  second ended after about 750 s having found no relation between the
+  registers (378 without a partner, most joined by synthesis with equal
+  bits). On the cache RTL before 22b4773 the step gave no answer twice too.
 - The whole design misses 384 MHz before layout by 12.8 ps at commit
   b5d06f7 (make synth), from the sum of the second softmax pass to its
   per-head maximum, and its layout estimate misses by 5.8 ps in the MAC
