@@ -139,7 +139,7 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 | Routed netlists proved equal to their RTL | all 12 | 11 of 12 at commit 22b4773, ty_attn included, each through its synthesized netlist; ty_kvc is proved only against its synthesized netlist | make pnr-all, make pnr-equiv |
 | Top-level test on the synthesized netlist | passes | passes at commit fee51b2 (attn_k8_single_page, 2.4 minutes), not run at 22b4773 | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit fee51b2, not run at 22b4773 | make gate-reset |
-| CI run (`.ci/run`, 8 cores) | about 30 minutes | 19.6 minutes | |
+| CI run (`.ci/run`, 8 cores), both blocks | about 30 minutes | 36.8 minutes in a clean clone while four layouts ran on the same machine, its coverage step failing on a runner import; the coverage step alone, after the fix, passed in 22.6 minutes under the same load | |
 
 ## Known issues
 
