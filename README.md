@@ -134,12 +134,12 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 | Line and branch coverage of the RTL | 90 % | 99.8 % and 99.6 %, 23 of 23 cover points | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more | -12.8 ps (missed), layout estimate -5.8 ps, at commit b5d06f7 | make synth |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more | -51.2 ps (missed), layout estimate +10.9 ps, at commit 22b4773; -12.8 ps (estimate -5.8 ps) at b5d06f7 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +37.3 ps, layout estimate +28.6 ps, at commit b5d06f7 | make synth UNIT=ty_attn |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 at commit 22b4773 | make pnr-all |
 | Routed netlists proved equal to their RTL | all 12 | 11 of 12 at commit 22b4773, ty_attn included, each through its synthesized netlist; ty_kvc is proved only against its synthesized netlist | make pnr-all, make pnr-equiv |
-| Top-level test on the synthesized netlist | passes | passes at commit fee51b2 (attn_k8_single_page, 2.4 minutes), not run at 22b4773 | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commit fee51b2, not run at 22b4773 | make gate-reset |
+| Top-level test on the synthesized netlist | passes | passes at commit 22b4773 (attn_k8_single_page, 160 s) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commit 22b4773 | make gate-reset |
 | CI run (`.ci/run`, 8 cores), both blocks | about 30 minutes | 36.8 minutes in a clean clone while four layouts ran on the same machine, its coverage step failing on a runner import; the coverage step alone, after the fix, passed in 22.6 minutes under the same load | |
 
 ## Known issues
@@ -156,13 +156,6 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   the read port carries only 8.9 beats a query (6.5 with every page fetched
   once). The replacement model predicts 1.54 for the distance classes and
   1.43 for the best possible order. The test is a listed known failure.
-- The whole design was not synthesized at commit 22b4773, the commit of the
-  layouts, so the cache's distance classes and victim hint have not been
-  timed in the whole design. Both runs of make synth on that commit were
-  stopped to leave memory for the ty_attn layout. For the same reason
-  make gate-test and make gate-reset were not run on it, and their last
-  passes are of the release RTL (fee51b2). A third run, followed by both
-  gate-level runs, was started after the layouts and is not recorded here.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
   read port cannot carry 16 cycles a query. The test is a listed known
@@ -193,10 +186,15 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   second ended after about 750 s having found no relation between the
   registers (378 without a partner, most joined by synthesis with equal
   bits). On the cache RTL before 22b4773 the step gave no answer twice too.
-- The whole design misses 384 MHz before layout by 12.8 ps at commit
-  b5d06f7 (make synth), from the sum of the second softmax pass to its
-  per-head maximum, and its layout estimate misses by 5.8 ps in the MAC
-  lanes' logit tree. The softmax weight multiply and the MAC accumulators,
+- The whole design misses 384 MHz before layout by 51.2 ps at commit
+  22b4773, the commit of the layouts (make synth, layout estimate +10.9 ps).
+  The failing paths are the fan-out of the softmax head-scale registers
+  (``u_max.scale_r``, 36 endpoints), the new weight stage
+  (``u_weight.shift_3r``, -35.4 ps), and in the cache the front entries of
+  the release list (-21.8 ps) and the sweep's voxel lines (-3.2 ps). At
+  commit b5d06f7, before the cache change was merged, it missed by 12.8 ps,
+  from the sum of the second softmax pass to its per-head maximum, with a
+  layout estimate of -5.8 ps in the MAC lanes' logit tree. The softmax weight multiply and the MAC accumulators,
   which missed in earlier runs, were split in the RTL and are no longer
   among the worst paths. Several other ty_attn paths stay within a few tens
   of ps of the clock, and which one is worst moves from run to run.
