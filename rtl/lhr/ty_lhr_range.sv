@@ -58,9 +58,14 @@ module ty_lhr_range
   logic        [        CHANNELS-1:0][        TRIG_W-1:0] cos_el;
   logic        [        CHANNELS-1:0][        TRIG_W-1:0] sin_el;
 
-  // Front stages: the taken return, then p and q, then dividend and divisor
+  // Enables of the four segments
   logic                                                   halted_r;
-  logic                                                   advance;
+  logic                                                   front_advance;
+  logic                                                   div_advance;
+  logic                                                   tof_advance;
+  logic                                                   coord_advance;
+
+  // Front stages: the taken return, then p and q
   ret_t                                                   take_nxt;
   logic                                                   take_valid_r;
   ret_t                                                   take_ret_r;
@@ -69,10 +74,16 @@ module ty_lhr_range
   ret_side_t                                              diff_side_r;
   logic        [          FILT_W-1:0]                     p_r;
   logic        [          FILT_W-1:0]                     q_r;
-  logic                                                   div_valid_r;
-  ret_side_t                                              div_side_r;
-  logic        [       DIV_NUM_W-1:0]                     dividend_r;
-  logic        [       DIV_DEN_W-1:0]                     divisor_r;
+
+  // Segment buffers: dividend and divisor, u, and the range
+  div_in_t                                                div_in_nxt;
+  logic                                                   div_valid;
+  div_in_t                                                div_in;
+  logic                                                   tof_valid;
+  tof_side_t                                              tof_in;
+  logic                                                   coord_valid;
+  coord_in_t                                              coord_in_nxt;
+  coord_in_t                                              coord_in;
 
   // Divider, range and coordinates
   logic                                                   sub_valid;
@@ -83,7 +94,6 @@ module ty_lhr_range
   logic        [         RANGE_W-1:0]                     range;
   logic                                                   range_clip;
   tof_side_t                                              range_side;
-  coord_side_t                                            coord_side_in;
   logic                                                   point_valid;
   logic        [         COORD_W-1:0]                     x;
   logic        [         COORD_W-1:0]                     y;
@@ -134,14 +144,16 @@ module ty_lhr_range
     end
   end
 
-  // Move the pipeline while the output has room. The halt reaches the stage enable through a
-  // register to keep its port delay off the enable's fan-out.
+  // Register the halt, which holds the output buffer's input and the take
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) halted_r <= 1'b0;
     else halted_r <= i_halted;
   end
 
-  assign advance = out_ready && !halted_r;
+  // Move the last segment while the output buffer has room and the halt is low, and every other
+  // segment while the skid buffer behind it has room. Each enable then starts at the full flag of
+  // one buffer, which keeps its fan-out near a thousand registers at most.
+  assign coord_advance = out_ready && !halted_r;
 
   // Split the lane heads into returns and end marks
   always_comb begin
@@ -162,8 +174,9 @@ module ty_lhr_range
   end
 
   // Take nothing of the next column until the previous column record has left the pipeline,
-  // because every stage reads the column's azimuth, totals and mask at the queue head.
-  assign can_take   = advance && !i_halted && meta_valid && !closing_r;
+  // because the azimuth code and both records read the column's azimuth, totals and mask at the
+  // queue head.
+  assign can_take   = front_advance && !i_halted && !halted_r && meta_valid && !closing_r;
   assign take_point = can_take && (eligible != '0);
   assign take_end   = can_take && all_end;
 
@@ -194,11 +207,9 @@ module ty_lhr_range
     if (!i_rst_n || i_stop) begin
       take_valid_r <= 1'b0;
       diff_valid_r <= 1'b0;
-      div_valid_r  <= 1'b0;
-    end else if (advance) begin
+    end else if (front_advance) begin
       take_valid_r <= take_point || take_end;
       diff_valid_r <= take_valid_r;
-      div_valid_r  <= diff_valid_r;
     end
   end
 
@@ -209,7 +220,7 @@ module ty_lhr_range
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (front_advance) begin
       take_ret_r  <= take_nxt;
       take_lane_r <= grant_lane;
     end
@@ -217,7 +228,7 @@ module ty_lhr_range
 
   // Compute p and q, zero for a column token
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (front_advance) begin
       diff_side_r.column  <= take_ret_r.end_mark;
       diff_side_r.channel <= {take_lane_r, take_ret_r.channel};
       diff_side_r.rank    <= take_ret_r.rank;
@@ -229,13 +240,23 @@ module ty_lhr_range
   end
 
   // Dividend 129 p + q and divisor 2 p + 2 q
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      div_side_r <= diff_side_r;
-      dividend_r <= (DIV_NUM_W'(p_r) << 7) + DIV_NUM_W'(p_r) + DIV_NUM_W'(q_r);
-      divisor_r  <= (DIV_DEN_W'(p_r) + DIV_DEN_W'(q_r)) << 1;
-    end
-  end
+  assign div_in_nxt.side     = diff_side_r;
+  assign div_in_nxt.dividend = (DIV_NUM_W'(p_r) << 7) + DIV_NUM_W'(p_r) + DIV_NUM_W'(q_r);
+  assign div_in_nxt.divisor  = (DIV_DEN_W'(p_r) + DIV_DEN_W'(q_r)) << 1;
+
+  ty_skid #(
+      .DATA_W($bits(div_in_t))
+  ) u_div_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(diff_valid_r),
+      .o_ready(front_advance),
+      .i_data (div_in_nxt),
+      .o_valid(div_valid),
+      .i_ready(div_advance),
+      .o_data (div_in)
+  );
 
   ty_lhr_range_div #(
       .DIVIDEND_W(DIV_NUM_W),
@@ -246,11 +267,11 @@ module ty_lhr_range
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (i_stop),
-      .i_advance (advance),
-      .i_valid   (div_valid_r),
-      .i_dividend(dividend_r),
-      .i_divisor (divisor_r),
-      .i_side    (div_side_r),
+      .i_advance (div_advance),
+      .i_valid   (div_valid),
+      .i_dividend(div_in.dividend),
+      .i_divisor (div_in.divisor),
+      .i_side    (div_in.side),
       .o_valid   (sub_valid),
       .o_quotient(subbin),
       .o_side    (sub_side),
@@ -259,22 +280,36 @@ module ty_lhr_range
 
   assign tof_side_in = '{ret: sub_side, subbin: subbin};
 
+  ty_skid #(
+      .DATA_W($bits(tof_side_t))
+  ) u_tof_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(sub_valid),
+      .o_ready(div_advance),
+      .i_data (tof_side_in),
+      .o_valid(tof_valid),
+      .i_ready(tof_advance),
+      .o_data (tof_in)
+  );
+
   ty_lhr_range_tof #(
       .SIDE_W($bits(tof_side_t))
   ) u_tof (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_flush       (i_stop),
-      .i_advance     (advance),
+      .i_advance     (tof_advance),
       .i_gate_start  (i_cfg.gate_start),
       .i_bin_shift   (i_cfg.bin_shift),
       .i_range_scale (i_cfg.range_scale),
       .i_range_offset(range_offset),
-      .i_valid       (sub_valid),
-      .i_bin         (sub_side.bin),
-      .i_subbin      (subbin),
-      .i_channel     (sub_side.channel),
-      .i_side        (tof_side_in),
+      .i_valid       (tof_valid),
+      .i_bin         (tof_in.ret.bin),
+      .i_subbin      (tof_in.subbin),
+      .i_channel     (tof_in.ret.channel),
+      .i_side        (tof_in),
       .o_valid       (range_valid),
       .o_range       (range),
       .o_range_clip  (range_clip),
@@ -282,7 +317,24 @@ module ty_lhr_range
       .o_busy        (tof_busy)
   );
 
-  assign coord_side_in = '{tof: range_side, range: range, range_clip: range_clip};
+  // Add the channel's azimuth offset to the column azimuth ahead of the buffer, which keeps the
+  // offset's select and the add off the coordinate stages' enable.
+  assign coord_in_nxt.side    = '{tof: range_side, range: range, range_clip: range_clip};
+  assign coord_in_nxt.azimuth = meta.azimuth + az_offset[range_side.ret.channel];
+
+  ty_skid #(
+      .DATA_W($bits(coord_in_t))
+  ) u_coord_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(range_valid),
+      .o_ready(tof_advance),
+      .i_data (coord_in_nxt),
+      .o_valid(coord_valid),
+      .i_ready(coord_advance),
+      .o_data (coord_in)
+  );
 
   ty_lhr_range_coord #(
       .SIDE_W($bits(coord_side_t))
@@ -290,16 +342,15 @@ module ty_lhr_range
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_stop),
-      .i_advance  (advance),
+      .i_advance  (coord_advance),
       .i_out_shift(i_cfg.out_shift),
-      .i_az_offset(az_offset),
       .i_cos_el   (cos_el),
       .i_sin_el   (sin_el),
-      .i_azimuth  (meta.azimuth),
-      .i_valid    (range_valid),
-      .i_range    (range),
-      .i_channel  (range_side.ret.channel),
-      .i_side     (coord_side_in),
+      .i_azimuth  (coord_in.azimuth),
+      .i_valid    (coord_valid),
+      .i_range    (coord_in.side.range),
+      .i_channel  (coord_in.side.tof.ret.channel),
+      .i_side     (coord_in.side),
       .o_valid    (point_valid),
       .o_x        (x),
       .o_y        (y),
@@ -355,7 +406,7 @@ module ty_lhr_range
                                                   : {point_word1, point_word0};
 
   // The column record leaves behind the column's last point and frees the queue head
-  assign meta_pop = point_valid && point_side.tof.ret.column && advance;
+  assign meta_pop = point_valid && point_side.tof.ret.column && coord_advance;
 
   ty_skid #(
       .DATA_W($bits(rec_t))
@@ -379,8 +430,8 @@ module ty_lhr_range
     o_cnt.point = o_rec_valid && i_rec_ready && !o_rec.column;
   end
 
-  assign o_busy = meta_valid || closing_r || take_valid_r || diff_valid_r || div_valid_r
-                || div_busy || tof_busy || coord_busy || o_rec_valid;
+  assign o_busy = meta_valid || closing_r || take_valid_r || diff_valid_r || div_valid || div_busy
+                || tof_valid || tof_busy || coord_valid || coord_busy || o_rec_valid;
 
 `ifndef SYNTHESIS
   a_meta_hold :
@@ -413,6 +464,23 @@ module ty_lhr_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) meta_pop |-> closing_r);
   a_meta_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_count <= META_CNT_W'(META_DEPTH));
+  a_no_take_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halted || halted_r |-> o_ret_ready == '0);
+  a_div_buf_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    diff_valid_r && !front_advance |=> diff_valid_r && $stable(
+      div_in_nxt
+  ));
+  a_tof_buf_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    sub_valid && !div_advance |=> sub_valid && $stable(
+      tof_side_in
+  ));
+  a_coord_buf_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+    range_valid && !tof_advance |=> range_valid && $stable(
+      coord_in_nxt
+  ));
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
     a_ret_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)

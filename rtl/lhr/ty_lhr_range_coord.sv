@@ -12,7 +12,6 @@ module ty_lhr_range_coord
     input logic i_advance,
 
     input logic [OUT_SHIFT_W-1:0]             i_out_shift,
-    input logic [   CHANNELS-1:0][  AZ_W-1:0] i_az_offset,
     input logic [   CHANNELS-1:0][TRIG_W-1:0] i_cos_el,
     input logic [   CHANNELS-1:0][TRIG_W-1:0] i_sin_el,
     input logic [       AZ_W-1:0]             i_azimuth,
@@ -134,13 +133,13 @@ module ty_lhr_range_coord
     out_shift_r <= i_out_shift;
   end
 
-  // Select the channel's elevation and add its azimuth offset
+  // Select the channel's elevation
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       range_r   <= i_range;
       cos_el_r  <= i_cos_el[i_channel];
       sin_el_r  <= i_sin_el[i_channel];
-      azimuth_r <= i_azimuth + i_az_offset[i_channel];
+      azimuth_r <= i_azimuth;
     end
   end
 

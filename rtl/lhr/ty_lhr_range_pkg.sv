@@ -45,6 +45,13 @@ package ty_lhr_range_pkg;
     logic [COUNT_W-1:0]   count;
   } ret_side_t;
 
+  // Into the divider
+  typedef struct packed {
+    ret_side_t            side;
+    logic [DIV_NUM_W-1:0] dividend;
+    logic [DIV_DEN_W-1:0] divisor;
+  } div_in_t;
+
   // After the divider
   typedef struct packed {
     ret_side_t           ret;
@@ -57,5 +64,11 @@ package ty_lhr_range_pkg;
     logic [RANGE_W-1:0] range;
     logic               range_clip;
   } coord_side_t;
+
+  // Into the coordinate stages, with the azimuth code of the return's channel
+  typedef struct packed {
+    coord_side_t     side;
+    logic [AZ_W-1:0] azimuth;
+  } coord_in_t;
 
 endpackage
