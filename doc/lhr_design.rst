@@ -742,7 +742,8 @@ its side-band types and the field positions of the records.
      - Work
    * - ``ty_lhr_range``
      - Metadata queue, lane arbitration, p and q, the divider's operands,
-       packing of both records, output buffer
+       the three segment buffers, the azimuth code, packing of both records,
+       output buffer
    * - ``ty_lhr_range_div``
      - Pipelined restoring divider that gives u
    * - ``ty_lhr_range_tof``
@@ -779,38 +780,84 @@ Columns and lanes
 
 The metadata of each column is pushed into a four-entry ``ty_fifo`` at the
 metadata handshake, and ``o_meta_ready`` is the FIFO's ready, held low in
-reset. The head of the FIFO is the column being ranged. Every stage reads
-that column's azimuth, channel totals and saturation mask at the head, so the
-pipeline never holds returns of two columns at once.
+reset. The head of the FIFO is the column being ranged. The azimuth code at
+stage 16 and the packing of both records read that column's azimuth, channel
+totals and saturation mask at the head, so the pipeline never holds returns
+of two columns at once.
 
-In every cycle in which the pipeline moves, the unit takes one return from
-the lanes in round-robin order, starting at the lane after the one served
-last. A lane whose head is an end mark is passed over, so an eligible lane
-waits at most three takes. When all four lanes show their end marks, the
-four marks are taken together and a column token enters the pipeline behind
-the column's last return. The records of a lane leave in the order the lane
-gave them, which keeps each channel's returns in ascending bin.
+In every cycle in which the front segment moves and no halt is seen, the
+unit takes one return from the lanes in round-robin order, starting at the
+lane after the one served last. A lane whose head is an end mark is passed
+over, so an eligible lane waits at most three takes. When all four lanes
+show their end marks, the four marks are taken together and a column token
+enters the pipeline behind the column's last return. The records of a lane
+leave in the order the lane gave them, which keeps each channel's returns in
+ascending bin.
 
 The column token builds the column record from the FIFO head and the number
 of returns taken for the column, and pops the head as it leaves the last
 stage. No return is taken while the FIFO is empty, nor between the end marks
 and that pop. With the writer always ready, the unit testbench measures the
-column record 22 cycles after the end marks, and the next column's first
-return is taken 22 cycles after them. This gap comes once a column and is
+column record 24 cycles after the end marks, and the next column's first
+return is taken 24 cycles after them. This gap comes once a column and is
 small against the process pass of 4,096 cycles, during which the next
 column's returns are found.
 
 Pipeline
 ~~~~~~~~
 
-Every stage register has one enable, which is high when the output buffer
-(a ``ty_skid``) has room and the halt is low. A writer stall therefore holds
-every return in place, and no record is lost or repeated. The enable sees
-``i_halted`` through a register, so that the port's delay stays off the
-enable's fan-out of about 3,000 registers. No return is taken from the cycle
-in which ``i_halted`` rises, and the stages hold from the next cycle. The
-record is packed from the last stage and the metadata head and written into
-the skid buffer, whose output register drives ``o_rec``.
+Three skid buffers (``ty_skid``, two entries each) cut the pipeline into
+four segments, and the output buffer, a fourth ``ty_skid``, closes it. All
+registers of a segment share one enable. While the segment moves, the buffer
+behind it takes the segment's last stage.
+
+.. list-table:: Segments and their enables
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Segment
+     - Stages
+     - Moves while
+   * - Front
+     - Take, 0, 1
+     - The divider buffer (stage 2) has room
+   * - Divider
+     - 3 to 9
+     - The time-of-flight buffer (stage 10) has room
+   * - Time of flight
+     - 11 to 15
+     - The coordinate buffer (stage 16) has room
+   * - Coordinates
+     - 17 to 22
+     - The output buffer has room and the registered halt is low
+
+A buffer has room while its skid entry is empty. Each enable therefore comes
+from one register and reaches only its own segment, at most about 1,000
+registers in the coordinate segment. With one enable for the whole pipeline,
+the tree from the output buffer's full flag reached about 2,100 registers,
+and the layout estimate of synthesis left only 3.3 ps on it. Copies of one
+registered enable, one per stage group, would not have helped, because
+synthesis joins registers that are equal from reset on, and the copies would
+have become one register with the whole fan-out again.
+
+Two entries are the least that keep one return a cycle behind a registered
+ready. When the segment after a buffer stops, the buffer's ready falls one
+cycle later, and the skid entry keeps the return that moved in that cycle. A
+deeper buffer would only let the segments before a stall run on for longer,
+which gains nothing at one return a cycle. The buffers at stages 10 and 16
+are stages of their own and add two cycles of latency, while the one at
+stage 2 takes the place of the dividend and divisor registers. A writer
+stall holds the returns in place, segment by segment, and no record is lost
+or repeated.
+
+``i_halted`` reaches the enables only through a register. No return is taken
+while ``i_halted`` or its register is high, so none from the cycle in which
+the halt rises. The output buffer takes no record from the next cycle on, so
+at most its two entries leave during a halt. The segments before it keep
+moving until their buffers are full, and then hold.
+
+The record is packed from the last stage and the metadata head and written
+into the output buffer, whose output register drives ``o_rec``.
 
 .. list-table:: Pipeline, stages counted from the take
    :header-rows: 1
@@ -827,56 +874,64 @@ the skid buffer, whose output register drives ``o_rec``.
      - p = f[b] - f[b-1] and q = f[b] - f[b+1], both zero for the token
    * - 2
      - ``ty_lhr_range``
-     - Dividend 129 p + q (29 bits) and divisor 2 p + 2 q (23 bits)
+     - Divider buffer: dividend 129 p + q (29 bits) and divisor 2 p + 2 q
+       (23 bits)
    * - 3 to 9
      - ``ty_lhr_range_div``
      - Quotient bits 6 down to 0, which give u
    * - 10
-     - ``ty_lhr_range_tof``
-     - t = (``GATE_START`` << 6) + ((64 b + u) << ``BIN_SHIFT``), 21 bits
+     - ``ty_lhr_range``
+     - Time-of-flight buffer: u and the return's fields
    * - 11
      - ``ty_lhr_range_tof``
-     - Four partial products of t and ``RANGE_SCALE``
+     - t = (``GATE_START`` << 6) + ((64 b + u) << ``BIN_SHIFT``), 21 bits
    * - 12
      - ``ty_lhr_range_tof``
-     - The products of each half of t joined
+     - Four partial products of t and ``RANGE_SCALE``
    * - 13
+     - ``ty_lhr_range_tof``
+     - The products of each half of t joined
+   * - 14
      - ``ty_lhr_range_tof``
      - Both halves joined, bits 44 to 22 kept, the channel's
        ``RANGE_OFFSET`` selected
-   * - 14
+   * - 15
      - ``ty_lhr_range_tof``
      - Offset subtracted, clamp to 0 to 262,143, range-clipped flag
-   * - 15
-     - ``ty_lhr_range_coord``
-     - The channel's ``COS_EL`` and ``SIN_EL`` selected, azimuth code
-       (column azimuth + ``AZ_OFFSET``)
    * - 16
+     - ``ty_lhr_range``
+     - Coordinate buffer: range, flags and the azimuth code (column azimuth
+       + the channel's ``AZ_OFFSET``)
+   * - 17
+     - ``ty_lhr_range_coord``
+     - The channel's ``COS_EL`` and ``SIN_EL`` selected, azimuth code copied
+   * - 18
      - ``ty_lhr_range_coord``
      - Partial products of the range with ``COS_EL`` and ``SIN_EL``, table
        index of the azimuth code and of the code plus 1,024
-   * - 17
+   * - 19
      - ``ty_lhr_range_coord``
      - hz = (range x ``COS_EL``) >> 15 and the z product joined, cos and
        sin of the azimuth read from the table with their sign
-   * - 18
+   * - 20
      - ``ty_lhr_range_coord``
      - Partial products of hz with cos and sin, z shifted and saturated
-   * - 19
+   * - 21
      - ``ty_lhr_range_coord``
      - x and y products joined
-   * - 20
+   * - 22
      - ``ty_lhr_range_coord``
      - x and y shifted and saturated, coordinate-clipped flag
    * - Out
      - ``ty_lhr_range``
      - Ambient and intensity from the head's channel total, saturated
-       flag, packing, skid buffer
+       flag, packing, output buffer
 
-``i_stop`` clears the FIFO, every stage's valid bit, the skid buffer, the
+``i_stop`` clears the FIFO, every stage's valid bit, the four buffers, the
 column token's flag and the point count in its own cycle, and ``o_busy``
 reads 0 in the next cycle. ``o_busy`` is set while the FIFO holds metadata,
-any stage holds a return or the token, or the skid buffer holds a record.
+any stage or buffer holds a return or the token, or the output buffer holds a
+record.
 
 Divider
 ~~~~~~~
@@ -908,23 +963,24 @@ split into partial products in one stage and joined by adds in the next.
      - 21 bits x 24 bits, unsigned
      - t into 11 and 10 bits, the scale into two 12-bit halves, four
        products joined over two stages
-     - 11 to 13
+     - 12 to 14
    * - range x ``COS_EL``, range x ``SIN_EL``
      - 18 bits unsigned x 16 bits signed
      - The range into two 9-bit halves
-     - 16, 17
+     - 18, 19
    * - hz x cos, hz x sin
      - 19 bits signed x 16 bits signed
      - The low 9 bits of hz unsigned, the high 10 bits signed
-     - 18, 19
+     - 20, 21
 
 ``GATE_START``, ``BIN_SHIFT``, ``RANGE_SCALE`` and ``OUT_SHIFT`` are copied
 into registers in every cycle, and the channel's ``RANGE_OFFSET``,
 ``COS_EL`` and ``SIN_EL`` are selected into registers one stage before their
-use. ``AZ_OFFSET`` is the exception. The channel's entry is selected and
-added to the column azimuth in stage 15, straight from the configuration
-register. The copies are exact because the configuration is static while
-``ENABLE`` is set.
+use. ``AZ_OFFSET`` is the exception. The channel's entry is selected straight
+from the configuration register and added to the column azimuth at the input
+of the coordinate buffer. That keeps the select and the add off the
+coordinate segment's enable, which has the largest fan-out. The copies are
+exact because the configuration is static while ``ENABLE`` is set.
 
 Sine table
 ~~~~~~~~~~
@@ -945,8 +1001,10 @@ Assertions
 
 The unit asserts that metadata, returns and records are held while they
 wait, that end marks are taken only all four together, that at most one
-return is taken a cycle and none while the FIFO is empty or a column token
-is on its way, that every taken return has p >= 1 and q >= 0, that u is at
+return is taken a cycle and none while the FIFO is empty, a column token is
+on its way or the halt or its register is high, that a segment holds its last
+stage while the buffer behind it is full, that every taken return has
+p >= 1 and q >= 0, that u is at
 most 64, that the divider's dividend fits its quotient and its remainder
 ends below the divisor, that a clipped range is 0 or 262,143, that every
 table index is at most 1,024, and that hz fits 19 bits.
@@ -965,15 +1023,17 @@ lists the packages, ``ty_fifo``, ``ty_skid`` and the unit's own files).
    * - Worst slack
      - Size
      - Worst path
-   * - 251.6 ps
-     - 17,425 cells, 3,629 registers, 2,554.5 um2
-     - hz to a partial product of y (stage 18)
+   * - 89.9 ps
+     - 18,326 cells, 3,910 registers, 2,680.6 um2
+     - t to a partial product of t and ``RANGE_SCALE`` (stage 12)
 
 The synthesis report's estimate of the layout (wires, clock tree and port
-buffers) leaves 89 ps, on the path from the skid buffer's full flag through
-the stage enable to ``o_ret_ready``. The first runs missed the period on the
-configuration ports into the multipliers and on a 21 x 12-bit product, which
-led to the copies and the four-way split above.
+buffers) leaves 158.9 ps, on the same path. In the whole block (``make synth
+UNIT=ty_lhr_top``) the estimate's worst ranging path, hz to a partial
+product of x (stage 20), leaves 140.0 ps, and none of the worst paths that
+the estimate lists runs through a segment enable. The first runs missed the
+period on the configuration ports into the multipliers and on a 21 x 12-bit
+product, which led to the copies and the four-way split above.
 
 The unit testbench (``dv/lhr/unit/range``) computes every record from its
 own reference arithmetic and its own sine values, checks the generated
