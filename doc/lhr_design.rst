@@ -223,18 +223,19 @@ AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
      - ``RING_SIZE`` to the AW address
      - ``make synth UNIT=ty_lhr_wr``
    * - ``ty_lhr_top``
-     - 81.8 ps
-     - Weight sum to the low ambient product in a peak lane's threshold
+     - 4.4 ps
+     - Weight sum to the high ambient product in a peak lane's threshold
        sequencer
      - ``make synth UNIT=ty_lhr_top``
 
-The whole block takes 82,831 cells and 29,734.3 um2, of which its 64
+The whole block takes 83,686 cells and 29,865.8 um2, of which its 64
 ``fakeregfile_128x64`` macros take 17,612 um2, and no path misses the clock.
-The synthesis report's estimate of the layout leaves only 3.3 ps. Its worst
-path runs from the valid flag of the ranging output buffer through the stage
-enable to the azimuth code of stage 15, where the channel's ``AZ_OFFSET`` is
-added. These figures come from synthesis alone, and no layout of the block
-was run for them.
+The worst path starts at the weight sum register, which synthesis shares
+among the four lanes, and before repair that register drives 17 pins
+directly. The synthesis report's estimate of the layout, which counts the
+buffers that layout will add, leaves 136.9 ps, on a path from the same
+register. These figures come from synthesis alone, and no layout of the
+block was run for them.
 
 The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
 together against a memory with random ready and response delays, on six

@@ -276,7 +276,7 @@ measured at the ports.
 | Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,244 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
 | Returns | equal to the reference model bit for bit | equal in all 49 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +81.8 ps (layout estimate +3.3 ps), 82,831 cells, 29,734 um2 with 64 fakeregfile_128x64 | make synth UNIT=ty_lhr_top |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.4 ps (layout estimate +136.9 ps), 83,686 cells, 29,866 um2 with 64 fakeregfile_128x64 | make synth UNIT=ty_lhr_top |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived | make mutants |
 
 ## Known issues
@@ -291,10 +291,11 @@ measured at the ports.
   block's reset also gates internal handshakes and the register-file
   enables, and synthesis times only data pins, so those paths are timed
   first by a layout.
-- The ranging unit's pipeline enable drives about 3,000 flops, and the
-  layout estimate of synthesis meets the clock by only 3.3 ps on that
-  enable's tree (from the output buffer's valid flag to the azimuth
-  register). No layout has been run to show whether it holds.
+- Before layout, the worst path of `make synth UNIT=ty_lhr_top` leaves only
+  4.4 ps, from the weight sum register that the four peak lanes share to a
+  threshold's ambient product. The layout estimate leaves 136.9 ps or more
+  on the paths from that register, and no layout has been run to show which
+  of the two holds.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
   word, so 37.5 % of the 64 macros' bits are unused.
 - No test forces a `RING_RD` write in the very cycle of a publication, and
