@@ -46,9 +46,11 @@ module ty_lhr_range_sine
   assign o_sine = sine_r;
 
 `ifndef SYNTHESIS
-  // The table ends at a quarter turn
+  // The table ends at a quarter turn. Bubbles from an unknown start carry unknown codes, which
+  // index nothing, so only known codes are checked.
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> index_nxt <= QUARTER);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_advance && !$isunknown(i_code) |-> index_nxt <= QUARTER);
 `endif
 
 endmodule
