@@ -5,6 +5,7 @@ rtl/lhr/ty_lhr_range_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_ram_2p.sv
+rtl/common/ty_axil_slave.sv
 rtl/lhr/ty_lhr_regs.sv
 rtl/lhr/ty_lhr_ingest.sv
 rtl/lhr/ty_lhr_hist_lane.sv

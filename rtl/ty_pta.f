@@ -9,6 +9,7 @@ rtl/common/ty_fifo_ram.sv
 rtl/common/ty_ram_2p.sv
 rtl/common/ty_fifo_2p.sv
 rtl/common/ty_stream_rd.sv
+rtl/common/ty_axil_slave.sv
 rtl/cmd/ty_regs.sv
 rtl/cmd/ty_cmd_check.sv
 rtl/cmd/ty_cmd.sv

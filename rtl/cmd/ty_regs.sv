@@ -10,8 +10,6 @@ module ty_regs
   input logic i_rst_n,
 
   // AXI4-Lite slave
-  // Registers are word aligned, so address bits 1:0 are not decoded
-  // verilator lint_off UNUSEDSIGNAL
   input  logic                     i_s_axil_awvalid,
   output logic                     o_s_axil_awready,
   input  logic [  LITE_ADDR_W-1:0] i_s_axil_awaddr,
@@ -25,7 +23,6 @@ module ty_regs
   input  logic                     i_s_axil_arvalid,
   output logic                     o_s_axil_arready,
   input  logic [  LITE_ADDR_W-1:0] i_s_axil_araddr,
-  // verilator lint_on UNUSEDSIGNAL
   output logic                     o_s_axil_rvalid,
   input  logic                     i_s_axil_rready,
   output logic [  LITE_DATA_W-1:0] o_s_axil_rdata,
@@ -95,30 +92,18 @@ module ty_regs
     PERF_INSERT_STALL = 6
   } perf_e;
 
-  // Write channel state
-  logic                                  aw_held_r;
-  logic                                  w_held_r;
-  logic [    REG_ADDR_W-1:0]             aw_addr_r;
-  logic [        WORD_W-1:0]             w_data_r;
-  logic [        STRB_W-1:0]             w_strb_r;
-  logic                                  bvalid_r;
-  logic [               1:0]             bresp_r;
-  logic                                  aw_fire;
-  logic                                  w_fire;
+  // Register requests
   logic                                  write_now;
   logic [    REG_ADDR_W-1:0]             write_addr;
   logic [        WORD_W-1:0]             write_data;
   logic [        STRB_W-1:0]             write_strb;
   logic [        WORD_W-1:0]             write_mask;
-
-  // Read channel state
-  logic                                  rvalid_r;
-  logic [        WORD_W-1:0]             rdata_r;
-  logic [               1:0]             rresp_r;
-  logic                                  ar_fire;
+  logic                                  write_hit;
+  logic [               1:0]             write_resp;
+  logic [    REG_ADDR_W-1:0]             read_addr;
   logic [        WORD_W-1:0]             read_data;
   logic                                  read_hit;
-  logic                                  write_hit;
+  logic [               1:0]             read_resp;
 
   // Registers
   logic                                  enable_r;
@@ -148,57 +133,49 @@ module ty_regs
     return (old_value & ~mask) | (data & mask);
   endfunction
 
-  // Take AW and W in either order; a read waits while a write is open
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_arready = i_rst_n && !aw_held_r && !w_held_r && !bvalid_r && !rvalid_r &&
-                            !i_s_axil_awvalid && !i_s_axil_wvalid;
-
-  assign aw_fire = i_s_axil_awvalid && o_s_axil_awready;
-  assign w_fire = i_s_axil_wvalid && o_s_axil_wready;
-  assign ar_fire = i_s_axil_arvalid && o_s_axil_arready;
-  assign write_now = (aw_held_r || aw_fire) && (w_held_r || w_fire);
-
-  assign write_addr = aw_held_r ? aw_addr_r : i_s_axil_awaddr[LITE_ADDR_W-1:2];
-  assign write_data = w_held_r ? w_data_r : i_s_axil_wdata;
-  assign write_strb = w_held_r ? w_strb_r : i_s_axil_wstrb;
+  // AXI4-Lite handshake
+  ty_axil_slave #(
+    .ADDR_W(LITE_ADDR_W),
+    .DATA_W(LITE_DATA_W)
+  ) u_axil (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_s_axil_awvalid(i_s_axil_awvalid),
+    .o_s_axil_awready(o_s_axil_awready),
+    .i_s_axil_awaddr (i_s_axil_awaddr),
+    .i_s_axil_wvalid (i_s_axil_wvalid),
+    .o_s_axil_wready (o_s_axil_wready),
+    .i_s_axil_wdata  (i_s_axil_wdata),
+    .i_s_axil_wstrb  (i_s_axil_wstrb),
+    .o_s_axil_bvalid (o_s_axil_bvalid),
+    .i_s_axil_bready (i_s_axil_bready),
+    .o_s_axil_bresp  (o_s_axil_bresp),
+    .i_s_axil_arvalid(i_s_axil_arvalid),
+    .o_s_axil_arready(o_s_axil_arready),
+    .i_s_axil_araddr (i_s_axil_araddr),
+    .o_s_axil_rvalid (o_s_axil_rvalid),
+    .i_s_axil_rready (i_s_axil_rready),
+    .o_s_axil_rdata  (o_s_axil_rdata),
+    .o_s_axil_rresp  (o_s_axil_rresp),
+    .o_wr_req        (write_now),
+    .o_wr_addr       (write_addr),
+    .o_wr_data       (write_data),
+    .o_wr_strb       (write_strb),
+    .i_wr_resp       (write_resp),
+    .o_rd_addr       (read_addr),
+    .i_rd_data       (read_data),
+    .i_rd_resp       (read_resp),
+    // verilator lint_off PINCONNECTEMPTY
+    // No register has a side effect on read
+    .o_rd_req        ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_comb begin
     for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
       write_mask[8*byte_idx+:8] = {8{write_strb[byte_idx]}};
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      bvalid_r  <= 1'b0;
-      bresp_r   <= RESP_OKAY;
-    end else begin
-      if (write_now) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        bvalid_r  <= 1'b1;
-        bresp_r   <= write_hit ? RESP_OKAY : RESP_SLVERR;
-      end else begin
-        if (aw_fire) aw_held_r <= 1'b1;
-        if (w_fire) w_held_r <= 1'b1;
-        if (i_s_axil_bready) bvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_fire) aw_addr_r <= i_s_axil_awaddr[LITE_ADDR_W-1:2];
-    if (w_fire) begin
-      w_data_r <= i_s_axil_wdata;
-      w_strb_r <= i_s_axil_wstrb;
-    end
-  end
-
-  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
-  assign o_s_axil_bresp  = bresp_r;
 
   // Decode the write address
   always_comb begin
@@ -211,6 +188,8 @@ module ty_regs
       default: write_hit = 1'b0;
     endcase
   end
+
+  assign write_resp = write_hit ? RESP_OKAY : RESP_SLVERR;
 
   // Ring geometry is frozen while the engine may use it
   assign ring_locked = enable_r || i_stat.busy;
@@ -314,7 +293,7 @@ module ty_regs
   always_comb begin
     read_data = '0;
     read_hit  = 1'b1;
-    unique case (reg_e'(i_s_axil_araddr[LITE_ADDR_W-1:2]))
+    unique case (reg_e'(read_addr))
       REG_ID: read_data = BLOCK_ID;
       REG_CONFIG: read_data = {30'd0, RADIUS_EN, BIAS_EN};
       REG_CTRL: read_data = {31'd0, enable_r};
@@ -343,26 +322,7 @@ module ty_regs
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rvalid_r <= 1'b0;
-    end else if (ar_fire) begin
-      rvalid_r <= 1'b1;
-    end else if (i_s_axil_rready) begin
-      rvalid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_fire) begin
-      rdata_r <= read_data;
-      rresp_r <= read_hit ? RESP_OKAY : RESP_SLVERR;
-    end
-  end
-
-  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
-  assign o_s_axil_rdata  = rdata_r;
-  assign o_s_axil_rresp  = rresp_r;
+  assign read_resp = read_hit ? RESP_OKAY : RESP_SLVERR;
 
   // Ring control
   always_comb begin
@@ -376,21 +336,6 @@ module ty_regs
   end
 
 `ifndef SYNTHESIS
-  a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
-    o_s_axil_bresp
-  ));
-  a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
-    o_s_axil_rdata
-  ));
-  a_one_transaction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s_axil_bvalid && o_s_axil_rvalid));
-  a_no_read_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_fire |-> !aw_held_r && !w_held_r && !aw_fire && !w_fire);
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stat.set_done |=> irq_status_r[IRQ_DONE]);

@@ -102,21 +102,13 @@ module ty_lhr_regs
   localparam logic [NUM_RETURNS_W-1:0] NUM_RETURNS_RESET = NUM_RETURNS_W'(RETURNS);
   localparam logic [RING_SIZE_W-1:0] RING_SIZE_RESET = RING_SIZE_W'(RING_SIZE_MIN);
 
-  // Write channel
-  logic                                         aw_held_r;
-  logic                                         w_held_r;
-  logic      [  WORD_ADDR_W-1:0]                aw_addr_r;
-  logic      [       WORD_W-1:0]                w_data_r;
-  logic      [       STRB_W-1:0]                w_strb_r;
-  logic                                         bvalid_r;
-  logic      [              1:0]                bresp_r;
-  logic                                         aw_fire;
-  logic                                         w_fire;
+  // Write requests
   logic                                         write_now;
   logic      [  WORD_ADDR_W-1:0]                write_addr;
   logic      [       WORD_W-1:0]                write_data;
   logic      [       STRB_W-1:0]                write_strb;
   logic      [       WORD_W-1:0]                write_mask;
+  logic      [              1:0]                write_resp;
   logic      [NUM_RETURNS_W-1:0]                num_returns_word;
   logic      [  RING_SIZE_W-1:0]                ring_size_word;
   chan_cfg_t                                    chan_old;
@@ -127,11 +119,7 @@ module ty_lhr_regs
   logic                                         write_refused;
   logic                                         write_ok;
 
-  // Read channel
-  logic                                         rvalid_r;
-  logic      [       WORD_W-1:0]                rdata_r;
-  logic      [              1:0]                rresp_r;
-  logic                                         ar_fire;
+  // Read requests
   logic      [  WORD_ADDR_W-1:0]                read_addr;
   logic      [       WORD_W-1:0]                read_data;
   chan_cfg_t                                    read_chan;
@@ -139,6 +127,7 @@ module ty_lhr_regs
   logic      [       WORD_W-1:0]                read_counter;
   logic                                         read_chan_hit;
   logic                                         read_mapped;
+  logic      [              1:0]                read_resp;
 
   // Control and status
   logic                                         enable_r;
@@ -180,20 +169,43 @@ module ty_lhr_regs
   // pulse added so that no cycle between ENABLE and the clear pass reads idle
   assign busy = i_busy || i_clearing || i_wr_stat.busy || start_r;
 
-  // Take AW and W in either order, and hold off a read while a write is open
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_arready = i_rst_n && !aw_held_r && !w_held_r && !bvalid_r && !rvalid_r &&
-                            !i_s_axil_awvalid && !i_s_axil_wvalid;
-
-  assign aw_fire = i_s_axil_awvalid && o_s_axil_awready;
-  assign w_fire = i_s_axil_wvalid && o_s_axil_wready;
-  assign ar_fire = i_s_axil_arvalid && o_s_axil_arready;
-  assign write_now = (aw_held_r || aw_fire) && (w_held_r || w_fire);
-
-  assign write_addr = aw_held_r ? aw_addr_r : i_s_axil_awaddr[LITE_ADDR_W-1:2];
-  assign write_data = w_held_r ? w_data_r : i_s_axil_wdata;
-  assign write_strb = w_held_r ? w_strb_r : i_s_axil_wstrb;
+  // AXI4-Lite handshake
+  ty_axil_slave #(
+      .ADDR_W(LITE_ADDR_W),
+      .DATA_W(LITE_DATA_W)
+  ) u_axil (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s_axil_awvalid(i_s_axil_awvalid),
+      .o_s_axil_awready(o_s_axil_awready),
+      .i_s_axil_awaddr (i_s_axil_awaddr),
+      .i_s_axil_wvalid (i_s_axil_wvalid),
+      .o_s_axil_wready (o_s_axil_wready),
+      .i_s_axil_wdata  (i_s_axil_wdata),
+      .i_s_axil_wstrb  (i_s_axil_wstrb),
+      .o_s_axil_bvalid (o_s_axil_bvalid),
+      .i_s_axil_bready (i_s_axil_bready),
+      .o_s_axil_bresp  (o_s_axil_bresp),
+      .i_s_axil_arvalid(i_s_axil_arvalid),
+      .o_s_axil_arready(o_s_axil_arready),
+      .i_s_axil_araddr (i_s_axil_araddr),
+      .o_s_axil_rvalid (o_s_axil_rvalid),
+      .i_s_axil_rready (i_s_axil_rready),
+      .o_s_axil_rdata  (o_s_axil_rdata),
+      .o_s_axil_rresp  (o_s_axil_rresp),
+      .o_wr_req        (write_now),
+      .o_wr_addr       (write_addr),
+      .o_wr_data       (write_data),
+      .o_wr_strb       (write_strb),
+      .i_wr_resp       (write_resp),
+      .o_rd_addr       (read_addr),
+      .i_rd_data       (read_data),
+      .i_rd_resp       (read_resp),
+      // verilator lint_off PINCONNECTEMPTY
+      // No register has a side effect on read
+      .o_rd_req        ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_comb begin
     for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
@@ -253,37 +265,7 @@ module ty_lhr_regs
   assign cnt_clear = write_ok && (write_addr == ADDR_CTRL) && write_strb[0] &&
                      write_data[CTRL_CNT_CLEAR];
 
-  // Write channel state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      bvalid_r  <= 1'b0;
-      bresp_r   <= RESP_OKAY;
-    end else begin
-      if (write_now) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        bvalid_r  <= 1'b1;
-        bresp_r   <= write_refused ? RESP_SLVERR : RESP_OKAY;
-      end else begin
-        if (aw_fire) aw_held_r <= 1'b1;
-        if (w_fire) w_held_r <= 1'b1;
-        if (i_s_axil_bready) bvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_fire) aw_addr_r <= i_s_axil_awaddr[LITE_ADDR_W-1:2];
-    if (w_fire) begin
-      w_data_r <= i_s_axil_wdata;
-      w_strb_r <= i_s_axil_wstrb;
-    end
-  end
-
-  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
-  assign o_s_axil_bresp = bresp_r;
+  assign write_resp = write_refused ? RESP_SLVERR : RESP_OKAY;
 
   // Configuration and channel table
   assign chan_old = cfg_r.chan[write_addr[CHAN_SEL_W-1:CHAN_FIELD_W]];
@@ -453,7 +435,6 @@ module ty_lhr_regs
   end
 
   // Read mux, from the values before this cycle's changes
-  assign read_addr = i_s_axil_araddr[LITE_ADDR_W-1:2];
   assign read_chan_hit = read_addr[WORD_ADDR_W-1:CHAN_SEL_W] ==
                          ADDR_CHAN_TABLE[WORD_ADDR_W-1:CHAN_SEL_W];
   assign read_chan = cfg_r.chan[read_addr[CHAN_SEL_W-1:CHAN_FIELD_W]];
@@ -516,26 +497,7 @@ module ty_lhr_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rvalid_r <= 1'b0;
-    end else if (ar_fire) begin
-      rvalid_r <= 1'b1;
-    end else if (i_s_axil_rready) begin
-      rvalid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_fire) begin
-      rdata_r <= read_data;
-      rresp_r <= read_mapped ? RESP_OKAY : RESP_SLVERR;
-    end
-  end
-
-  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
-  assign o_s_axil_rdata = rdata_r;
-  assign o_s_axil_rresp = rresp_r;
+  assign read_resp = read_mapped ? RESP_OKAY : RESP_SLVERR;
 
   // Control outputs
   assign o_cfg = cfg_r;
@@ -546,18 +508,6 @@ module ty_lhr_regs
   assign o_rd_index = rd_index_r;
 
 `ifndef SYNTHESIS
-  a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
-      o_s_axil_bresp
-  ));
-  a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
-      o_s_axil_rdata
-  ));
-  a_one_transaction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s_axil_bvalid && o_s_axil_rvalid));
   a_start_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_ok && enable_set |-> !i_wr_stat.error && !i_wr_stat.busy);

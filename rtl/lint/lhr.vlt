@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lhr/ty_lhr_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lhr/ty_lhr_top.sv" -match "*i_s_axil_*prot*"
 // Every burst has ID 0 and responses come back in order, so bid is not needed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lhr/ty_lhr_top.sv" -match "*i_m_axi_bid*"
-// Registers are word aligned, so address bits 1:0 are not decoded
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lhr/ty_lhr_regs.sv" -match "*'i_s_axil_awaddr'[1:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lhr/ty_lhr_regs.sv" -match "*'i_s_axil_araddr'[1:0]*"
