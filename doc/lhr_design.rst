@@ -2,7 +2,7 @@ Tychy-LHR design
 ================
 
 Tychy-LHR is built from six units in ``rtl/lhr``, with the FIFOs, skid
-buffers and RAM wrappers of ``rtl/common``. Types, widths and register
+buffers, AXI4-Lite slave and RAM wrappers of ``rtl/common``. Types, widths and register
 offsets are in ``ty_lhr_pkg``. The file list ``rtl/ty_lhr.f`` builds the
 block alone.
 
@@ -100,15 +100,19 @@ Registers, writer and top
 Registers
 ~~~~~~~~~
 
-``ty_lhr_regs`` takes AW and W in either order, holds whichever arrives
-first, and performs the write in the cycle in which it has both. ``bvalid``
+``ty_lhr_regs`` decodes the register map behind ``ty_axil_slave``, the
+AXI4-Lite slave of ``rtl/common`` that Tychy-PTA uses as well. The slave
+takes AW and W in either order, holds whichever arrives first, and presents
+the write in the cycle in which it has both. ``ty_lhr_regs`` performs it at
+the end of that cycle and returns OKAY or SLVERR in the same cycle. ``bvalid``
 rises in the next cycle, which is the first cycle to see the new value. AW
 and W are not taken while a response is pending. ``arready`` is low while a
 write is open or while ``awvalid`` or ``wvalid`` is high, so a write presented
-together with a read goes first. Read data are registered from the read
-multiplexer in the cycle in which the address is taken. Every ready and
-valid output of the slave is low in reset. Address bits 1:0 are not decoded,
-so an unaligned address reaches the word that contains it.
+together with a read goes first. The read multiplexer decodes the address in
+the cycle in which it is taken, and the slave registers its data and
+response. Every ready and valid output of the slave is low in reset. Address
+bits 1:0 are not decoded, so an unaligned address reaches the word that
+contains it.
 
 A write answers SLVERR and changes nothing when its word is outside the map,
 when it targets configuration or the channel table while ``ENABLE`` is set,
@@ -215,7 +219,7 @@ AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
      - Worst path
      - Command
    * - ``ty_lhr_regs``
-     - 242 ps
+     - 226 ps
      - Counter increment to a counter
      - ``make synth UNIT=ty_lhr_regs``
    * - ``ty_lhr_wr``

@@ -11,7 +11,7 @@ ASAP7 at 384 MHz with one clock.
 
 The repository also holds Tychy-LHR, the lidar histogramming and ranging
 front end, which is usable without Tychy-PTA and shares only the FIFOs, skid
-buffer and RAM wrappers of rtl/common. It has its own section at the end of
+buffer, AXI4-Lite slave and RAM wrappers of rtl/common. It has its own section at the end of
 this file.
 
 ```
