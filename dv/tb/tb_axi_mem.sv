@@ -94,8 +94,8 @@ module tb_axi_mem #(
     if (lat_max < lat_min) lat_max = lat_min;
     $display("MEM profile lat %0d..%0d ooo %0d ar_bp %0d aw_bp %0d w_bp %0d r_gap %0d b_lat %0d",
              lat_min, lat_max, ooo, ar_bp, aw_bp, w_bp, r_gap, b_lat);
-    rd_rng = tb_pkg::rng_init(64'd1);
-    wr_rng = tb_pkg::rng_init(64'd2);
+    rd_rng = tb_rand_pkg::rng_init(64'd1);
+    wr_rng = tb_rand_pkg::rng_init(64'd2);
   end
 
   // Outstanding traffic
@@ -150,7 +150,7 @@ module tb_axi_mem #(
       end
     end
     if (eligible.size() == 0) return -1;
-    return eligible[tb_pkg::rand_range(rd_rng, 0, eligible.size() - 1)];
+    return eligible[tb_rand_pkg::rand_range(rd_rng, 0, eligible.size() - 1)];
   endfunction
 
   function automatic int pick_write_resp();
@@ -165,7 +165,7 @@ module tb_axi_mem #(
       end
     end
     if (eligible.size() == 0) return -1;
-    return eligible[tb_pkg::rand_range(wr_rng, 0, eligible.size() - 1)];
+    return eligible[tb_rand_pkg::rand_range(wr_rng, 0, eligible.size() - 1)];
   endfunction
 
   function automatic bit burst_error(longint unsigned beat_index, int unsigned len);
@@ -185,8 +185,8 @@ module tb_axi_mem #(
       tb_pkg::hold_armed = 1'b0;
       hold_seen = 0;
       hold_left = 0;
-      awready_r <= !tb_pkg::chance(wr_rng, aw_bp);
-      wready_r <= !tb_pkg::chance(wr_rng, w_bp);
+      awready_r <= !tb_rand_pkg::chance(wr_rng, aw_bp);
+      wready_r <= !tb_rand_pkg::chance(wr_rng, w_bp);
       bvalid_r <= 1'b0;
       bid_r <= '0;
       bresp_r <= OKAY;
@@ -259,8 +259,8 @@ module tb_axi_mem #(
                                  tb_pkg::hold_aw, tb_pkg::hold_w, hold_left, tb_pkg::cycle));
       end
 
-      awready_r <= !tb_pkg::chance(wr_rng, aw_bp) && !(hold_left != 0 && tb_pkg::hold_aw);
-      wready_r <= !tb_pkg::chance(wr_rng, w_bp) && !(hold_left != 0 && tb_pkg::hold_w);
+      awready_r <= !tb_rand_pkg::chance(wr_rng, aw_bp) && !(hold_left != 0 && tb_pkg::hold_aw);
+      wready_r <= !tb_rand_pkg::chance(wr_rng, w_bp) && !(hold_left != 0 && tb_pkg::hold_w);
       if (hold_left != 0) hold_left--;
     end
   end
@@ -270,7 +270,7 @@ module tb_axi_mem #(
     if (!i_rst_n) begin
       tb_pkg::dropped_rd_bursts += longint'(rd_q.size());
       rd_q.delete();
-      arready_r <= !tb_pkg::chance(rd_rng, ar_bp);
+      arready_r <= !tb_rand_pkg::chance(rd_rng, ar_bp);
       rvalid_r <= 1'b0;
       rid_r <= '0;
       rdata_r <= '0;
@@ -286,7 +286,7 @@ module tb_axi_mem #(
         burst.beat_index = longint'(i_araddr) >> 5;
         burst.len = int'(i_arlen);
         burst.beat = 0;
-        burst.due = tb_pkg::cycle + longint'(tb_pkg::rand_range(rd_rng, lat_min, lat_max));
+        burst.due = tb_pkg::cycle + longint'(tb_rand_pkg::rand_range(rd_rng, lat_min, lat_max));
         rd_q.push_back(burst);
         tb_pkg::rd_bursts[i_arid]++;
       end
@@ -303,7 +303,7 @@ module tb_axi_mem #(
 
       // Offer the next beat unless one is still waiting for ready
       if (!o_rvalid || i_rready) begin
-        pos = tb_pkg::chance(rd_rng, r_gap) ? -1 : pick_read();
+        pos = tb_rand_pkg::chance(rd_rng, r_gap) ? -1 : pick_read();
         if (pos >= 0) begin
           longint unsigned beat_index;
           bit error;
@@ -322,7 +322,7 @@ module tb_axi_mem #(
         end
       end
 
-      arready_r <= !tb_pkg::chance(rd_rng, ar_bp);
+      arready_r <= !tb_rand_pkg::chance(rd_rng, ar_bp);
     end
   end
 

@@ -1,7 +1,10 @@
 -f rtl/ty_pta.f
+dv/common/tb_rand_pkg.sv
+dv/common/tb_text_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
-dv/tb/tb_axil_host.sv
+dv/common/tb_axil_host.sv
+dv/tb/tb_host.sv
 dv/tb/tb_axi_check.sv
 dv/tb/tb_reset_watch.sv
 dv/tb/tb_cover.sv

@@ -159,7 +159,7 @@ module tb_top #(
   );
 
   // Host
-  tb_axil_host #(
+  tb_host #(
     .ADDR_W    (LITE_ADDR_W),
     .DATA_W    (LITE_DATA_W),
     .MEM_ADDR_W(ADDR_W)

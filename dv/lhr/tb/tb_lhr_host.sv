@@ -38,9 +38,9 @@ module tb_lhr_host #(
 );
 
   import tb_lhr_pkg::*;
+  import tb_text_pkg::*;
 
   localparam int unsigned RESPONSE_TIMEOUT = 2000;
-  localparam int unsigned MAX_GAP = 3;
   localparam logic [ADDR_W-1:0] REG_CTRL = 12'h004;
   localparam logic [ADDR_W-1:0] REG_STATUS = 12'h008;
   localparam logic [ADDR_W-1:0] REG_ERR_INDEX = 12'h014;
@@ -63,12 +63,9 @@ module tb_lhr_host #(
                                                "RING_WAIT"};
   string           script[$];
   int              script_line[$];
-  longint unsigned rng;
   longint unsigned max_cycles = 64'd3_000_000;
-  bit              just_reset;
   int unsigned     reset_count;
   bit              bus_busy;
-  bit              fixed_timing;
 
   // Ring reader
   bit              reader_on;
@@ -80,42 +77,54 @@ module tb_lhr_host #(
   longint unsigned ring_wr_seen;
   longint unsigned records_read;
 
-  // Access state that the sync beat looks at, all updated at the clock edge
+  // Sync beat
   sync_e           sync_mode;
   logic [1:0]      sync_kind;
   logic [EVT_DATA_W-1:0] sync_data;
   int unsigned     sync_repeat;
-  bit              wr_active;
-  bit              aw_done_q;
-  bit              w_done_q;
-  bit              b_seen_q;
-  bit              rd_active;
-  bit              ar_done_q;
+  logic            write_taken;
+  logic            b_first;
+  logic            read_taken;
+
+  // Register port
+  tb_axil_host #(
+    .ADDR_W          (ADDR_W),
+    .DATA_W          (DATA_W),
+    .RESPONSE_TIMEOUT(RESPONSE_TIMEOUT),
+    .RNG_SALT        (64'd1)
+  ) u_axil (
+    .i_clk        (i_clk),
+    .i_cycle      (cycle),
+    .o_awvalid    (o_awvalid),
+    .i_awready    (i_awready),
+    .o_awaddr     (o_awaddr),
+    .o_awprot     (o_awprot),
+    .o_wvalid     (o_wvalid),
+    .i_wready     (i_wready),
+    .o_wdata      (o_wdata),
+    .o_wstrb      (o_wstrb),
+    .i_bvalid     (i_bvalid),
+    .o_bready     (o_bready),
+    .i_bresp      (i_bresp),
+    .o_arvalid    (o_arvalid),
+    .i_arready    (i_arready),
+    .o_araddr     (o_araddr),
+    .o_arprot     (o_arprot),
+    .i_rvalid     (i_rvalid),
+    .o_rready     (o_rready),
+    .i_rdata      (i_rdata),
+    .i_rresp      (i_rresp),
+    .o_write_taken(write_taken),
+    .o_b_first    (b_first),
+    .o_read_taken (read_taken)
+  );
 
   initial begin
-    rng = rng_init(1);
     o_rst_n = 1'b0;
-    o_awvalid = 1'b0;
-    o_awaddr = '0;
-    o_awprot = '0;
-    o_wvalid = 1'b0;
-    o_wdata = '0;
-    o_wstrb = '0;
-    o_bready = 1'b0;
-    o_arvalid = 1'b0;
-    o_araddr = '0;
-    o_arprot = '0;
-    o_rready = 1'b0;
     sync_mode = SYNC_NONE;
     sync_kind = '0;
     sync_data = '0;
     sync_repeat = 1;
-    wr_active = 1'b0;
-    aw_done_q = 1'b0;
-    w_done_q = 1'b0;
-    b_seen_q = 1'b0;
-    rd_active = 1'b0;
-    ar_done_q = 1'b0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
   end
 
@@ -123,13 +132,9 @@ module tb_lhr_host #(
   always_comb begin
     o_sync_valid = 1'b0;
     case (sync_mode)
-      SYNC_WRITE_TAKEN:
-        o_sync_valid = wr_active && (aw_done_q || (o_awvalid && i_awready))
-                       && (w_done_q || (o_wvalid && i_wready)) && !(aw_done_q && w_done_q);
-      SYNC_BVALID:
-        o_sync_valid = wr_active && aw_done_q && w_done_q && i_bvalid && !b_seen_q;
-      SYNC_READ_TAKEN:
-        o_sync_valid = rd_active && o_arvalid && i_arready && !ar_done_q;
+      SYNC_WRITE_TAKEN: o_sync_valid = write_taken;
+      SYNC_BVALID: o_sync_valid = b_first;
+      SYNC_READ_TAKEN: o_sync_valid = read_taken;
       SYNC_NOW:
         o_sync_valid = 1'b1;
       default: o_sync_valid = 1'b0;
@@ -143,6 +148,14 @@ module tb_lhr_host #(
       event_line($sformatf("sync %0d %0d %0d %0d", run_index, sync_mode, sync_kind, cycle));
       if (sync_repeat > 1) sync_repeat <= sync_repeat - 1;
       else sync_mode <= SYNC_NONE;
+    end
+  end
+
+  // Note a new RING_RD and the first ENABLE at the edge that takes the write
+  always @(posedge i_clk) begin
+    if (write_taken) begin
+      if (o_awaddr == REG_RING_RD && o_wstrb == '1) unread_lo = ring_rd;
+      if (o_awaddr == REG_CTRL && o_wstrb[0] && o_wdata[0]) enabled_since_reset = 1'b1;
     end
   end
 
@@ -240,15 +253,6 @@ module tb_lhr_host #(
     log_line($sformatf("HOST script %s, %0d commands", path, script.size()));
   endfunction
 
-  function automatic string resp_name(logic [1:0] resp);
-    case (resp)
-      2'b00: return "OKAY";
-      2'b01: return "EXOKAY";
-      2'b10: return "SLVERR";
-      default: return "DECERR";
-    endcase
-  endfunction
-
   // Register port, shared by the script and the reader
   task automatic bus_take();
     while (bus_busy) @(posedge i_clk);
@@ -259,171 +263,27 @@ module tb_lhr_host #(
     if (generation == reset_count) bus_busy = 1'b0;
   endtask
 
-  // One register write; AW and W go together or either one first. The write
-  // must be taken in the first cycle after reset when it is presented there.
+  // One register write and one read through the port. A write must be
+  // answered in the cycle after it is taken.
   task automatic lite_write(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
                             logic [DATA_W/8-1:0] strb, output logic [1:0] resp,
                             output longint unsigned hs_cycle, output longint unsigned b_cycle,
                             output bit aborted);
-    int unsigned generation;
-    int unsigned aw_delay;
-    int unsigned w_delay;
-    int unsigned b_delay;
-    int unsigned k;
-    bit first;
-    bit aw_done;
-    bit w_done;
-    generation = reset_count;
-    first = just_reset;
-    just_reset = 1'b0;
-    aw_delay = 0;
-    w_delay = 0;
-    if (!first && !fixed_timing) begin
-      case (rand_range(rng, 0, 2))
-        0: begin
-          aw_delay = rand_range(rng, 0, MAX_GAP);
-          w_delay = aw_delay;
-        end
-        1: begin
-          aw_delay = rand_range(rng, 0, MAX_GAP);
-          w_delay = aw_delay + rand_range(rng, 1, MAX_GAP);
-        end
-        default: begin
-          w_delay = rand_range(rng, 0, MAX_GAP);
-          aw_delay = w_delay + rand_range(rng, 1, MAX_GAP);
-        end
-      endcase
+    string problem;
+    u_axil.write(addr, data, strb, resp, hs_cycle, b_cycle, aborted, problem);
+    if (problem != "") fail(problem);
+    if (!aborted && b_cycle != hs_cycle + 1) begin
+      fail($sformatf("register port: bvalid of write %03h rose %0d cycles after it was taken",
+                     addr, b_cycle - hs_cycle));
     end
-    b_delay = fixed_timing ? 0 : rand_range(rng, 0, 2);
-    aborted = 1'b0;
-    aw_done = 1'b0;
-    w_done = 1'b0;
-    hs_cycle = 0;
-    b_cycle = 0;
-    resp = OKAY;
-    k = 0;
-    wr_active <= 1'b1;
-    aw_done_q <= 1'b0;
-    w_done_q <= 1'b0;
-    b_seen_q <= 1'b0;
-    o_awaddr <= addr;
-    o_awprot <= 3'(rand_range(rng, 0, 7));
-    o_wdata <= data;
-    o_wstrb <= strb;
-    o_awvalid <= aw_delay == 0;
-    o_wvalid <= w_delay == 0;
-    o_bready <= 1'b0;
-    forever begin
-      @(posedge i_clk);
-      if (generation != reset_count) begin
-        aborted = 1'b1;
-        break;
-      end
-      if (o_awvalid && i_awready) aw_done = 1'b1;
-      if (o_wvalid && i_wready) w_done = 1'b1;
-      if (first && k == 0 && !(aw_done && w_done)) begin
-        fail($sformatf("register port: write of %03h not taken in the first cycle after reset",
-                       addr));
-      end
-      if (i_bvalid && b_cycle == 0) begin
-        if (hs_cycle == 0) fail($sformatf("register port: bvalid before write %03h was taken",
-                                          addr));
-        b_cycle = cycle;
-        if (b_cycle != hs_cycle + 1) begin
-          fail($sformatf("register port: bvalid of write %03h rose %0d cycles after it was taken",
-                         addr, b_cycle - hs_cycle));
-        end
-      end
-      if (aw_done && w_done && hs_cycle == 0) begin
-        hs_cycle = cycle;
-        if (addr == REG_RING_RD && strb == '1) unread_lo = ring_rd;
-        if (addr == REG_CTRL && strb[0] && data[0]) enabled_since_reset = 1'b1;
-      end
-      if (o_bready && i_bvalid) begin
-        resp = i_bresp;
-        break;
-      end
-      k++;
-      if (k > RESPONSE_TIMEOUT) begin
-        fail($sformatf("register port: write of %03h not answered in %0d cycles", addr,
-                       RESPONSE_TIMEOUT));
-        aborted = 1'b1;
-        break;
-      end
-      o_awvalid <= !aw_done && k >= aw_delay;
-      o_wvalid <= !w_done && k >= w_delay;
-      o_bready <= aw_done && w_done && k >= b_delay;
-      aw_done_q <= aw_done;
-      w_done_q <= w_done;
-      b_seen_q <= b_cycle != 0;
-    end
-    o_awvalid <= 1'b0;
-    o_wvalid <= 1'b0;
-    o_bready <= 1'b0;
-    wr_active <= 1'b0;
   endtask
 
   task automatic lite_read(logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
                            output logic [1:0] resp, output longint unsigned ar_cycle,
                            output bit aborted);
-    int unsigned generation;
-    int unsigned ar_delay;
-    int unsigned r_delay;
-    int unsigned k;
-    bit first;
-    bit ar_done;
-    generation = reset_count;
-    first = just_reset;
-    just_reset = 1'b0;
-    ar_delay = first || fixed_timing ? 0 : rand_range(rng, 0, MAX_GAP);
-    r_delay = rand_range(rng, 0, 2);
-    aborted = 1'b0;
-    ar_done = 1'b0;
-    ar_cycle = 0;
-    data = '0;
-    resp = OKAY;
-    k = 0;
-    rd_active <= 1'b1;
-    ar_done_q <= 1'b0;
-    o_araddr <= addr;
-    o_arprot <= 3'(rand_range(rng, 0, 7));
-    o_arvalid <= ar_delay == 0;
-    o_rready <= 1'b0;
-    forever begin
-      @(posedge i_clk);
-      if (generation != reset_count) begin
-        aborted = 1'b1;
-        break;
-      end
-      if (i_rvalid && !ar_done) fail($sformatf("register port: rvalid before read %03h was taken",
-                                               addr));
-      if (o_arvalid && i_arready) begin
-        ar_done = 1'b1;
-        ar_cycle = cycle;
-      end
-      if (first && k == 0 && !ar_done) begin
-        fail($sformatf("register port: read of %03h not taken in the first cycle after reset",
-                       addr));
-      end
-      if (o_rready && i_rvalid) begin
-        data = i_rdata;
-        resp = i_rresp;
-        break;
-      end
-      k++;
-      if (k > RESPONSE_TIMEOUT) begin
-        fail($sformatf("register port: read of %03h not answered in %0d cycles", addr,
-                       RESPONSE_TIMEOUT));
-        aborted = 1'b1;
-        break;
-      end
-      o_arvalid <= !ar_done && k >= ar_delay;
-      o_rready <= ar_done && k >= r_delay;
-      ar_done_q <= ar_done;
-    end
-    o_arvalid <= 1'b0;
-    o_rready <= 1'b0;
-    rd_active <= 1'b0;
+    string problem;
+    u_axil.read(addr, data, resp, ar_cycle, aborted, problem);
+    if (problem != "") fail(problem);
   endtask
 
   // Accesses that hold the port for their whole transaction
@@ -472,7 +332,7 @@ module tb_lhr_host #(
       reader_on = 1'b0;
       return;
     end
-    if (resp != OKAY) fail($sformatf("reader: RING_WR answered %s", resp_name(resp)));
+    if (resp != OKAY) fail($sformatf("reader: RING_WR answered %s", u_axil.resp_name(resp)));
 
     // Extend the 32-bit index; it never moves back and never passes the room
     wr_full = ring_wr_seen + longint'(32'(wr - 32'(ring_wr_seen)));
@@ -521,7 +381,9 @@ module tb_lhr_host #(
         reader_on = 1'b0;
         return;
       end
-      if (resp != OKAY) fail($sformatf("reader: RING_RD write answered %s", resp_name(resp)));
+      if (resp != OKAY) begin
+        fail($sformatf("reader: RING_RD write answered %s", u_axil.resp_name(resp)));
+      end
       progress = 1'b1;
     end
     bus_give(generation);
@@ -542,13 +404,7 @@ module tb_lhr_host #(
   task automatic apply_reset(int unsigned cycles, bit with_beats = 1'b0);
     longint unsigned start;
     o_rst_n <= 1'b0;
-    o_awvalid <= 1'b0;
-    o_wvalid <= 1'b0;
-    o_bready <= 1'b0;
-    o_arvalid <= 1'b0;
-    o_rready <= 1'b0;
-    wr_active <= 1'b0;
-    rd_active <= 1'b0;
+    u_axil.reset_begin();
     sync_mode <= SYNC_NONE;
     sync_repeat <= 1;
     if (with_beats) begin
@@ -567,7 +423,7 @@ module tb_lhr_host #(
     bus_busy = 1'b0;
     in_reset = 1'b0;
     o_rst_n <= 1'b1;
-    just_reset = 1'b1;
+    u_axil.reset_end();
     ring_restart();
     event_line($sformatf("reset %0d %0d %0d", run_index, start, cycle + 1));
     log_line($sformatf("HOST reset in cycles %0d to %0d", start, cycle));
@@ -615,13 +471,13 @@ module tb_lhr_host #(
     sync_mode <= SYNC_NOW;
     beat_cycle = cycle + 1;
     repeat (distance) @(posedge i_clk);
-    fixed_timing = 1'b1;
+    u_axil.set_fixed(1'b1);
     if (is_write) begin
       lite_write(addr, 32'h2, '1, resp, hs_cycle, b_cycle, aborted);
     end else begin
       lite_read(addr, data, resp, hs_cycle, aborted);
     end
-    fixed_timing = 1'b0;
+    u_axil.set_fixed(1'b0);
     bus_give(reset_count);
     if (!aborted && regs_fd != 0) begin
       $fdisplay(regs_fd, "X %0d %s %03h %08h %0d %0d %0d", run_index, tag, addr,
@@ -647,14 +503,14 @@ module tb_lhr_host #(
           reg_write(num(words[1]), num(words[2]), '1, resp, aborted);
           if (!aborted && resp != num(words[3])) begin
             fail($sformatf("%s: write %s of %s answered %s, expected %s", where, words[1],
-                           words[2], resp_name(resp), resp_name(num(words[3]))));
+                           words[2], u_axil.resp_name(resp), u_axil.resp_name(num(words[3]))));
           end
         end
         "write_strb": begin
           reg_write(num(words[1]), num(words[2]), num(words[3]), resp, aborted);
           if (!aborted && resp != num(words[4])) begin
             fail($sformatf("%s: write %s answered %s, expected %s", where, words[1],
-                           resp_name(resp), resp_name(num(words[4]))));
+                           u_axil.resp_name(resp), u_axil.resp_name(num(words[4]))));
           end
         end
         "read": begin
@@ -665,8 +521,8 @@ module tb_lhr_host #(
           end
           if (!aborted && (resp != num(words[4]) || (data & num(words[3])) != num(words[2]))) begin
             fail($sformatf("%s: read %s gave %08h %s, expected %08h mask %08h %s", where,
-                           words[1], data, resp_name(resp), num(words[2]), num(words[3]),
-                           resp_name(num(words[4]))));
+                           words[1], data, u_axil.resp_name(resp), num(words[2]), num(words[3]),
+                           u_axil.resp_name(num(words[4]))));
           end
         end
         "read_log": begin
@@ -684,12 +540,12 @@ module tb_lhr_host #(
           longint unsigned read_cycle;
           bit read_aborted;
           bus_take();
-          fixed_timing = 1'b1;
+          u_axil.set_fixed(1'b1);
           fork
             lite_write(num(words[1]), num(words[2]), '1, resp, hs_cycle, b_cycle, aborted);
             lite_read(num(words[3]), read_data, read_resp, read_cycle, read_aborted);
           join
-          fixed_timing = 1'b0;
+          u_axil.set_fixed(1'b0);
           bus_give(reset_count);
           if (!aborted && !read_aborted && (read_cycle <= hs_cycle
                                              || read_data != num(words[4]))) begin
@@ -842,7 +698,7 @@ module tb_lhr_host #(
             reg_read(REG_COUNTERS + ADDR_W'(4 * c), data, resp, ar_cycle, aborted);
             if (aborted) break;
             if (resp != OKAY) fail($sformatf("%s: %s answered %s", where, counter_names[c],
-                                             resp_name(resp)));
+                                             u_axil.resp_name(resp)));
             if (regs_fd != 0) begin
               $fdisplay(regs_fd, "C %0d %s %s %0d %0d", run_index, words[1], counter_names[c],
                         data, ar_cycle);
@@ -854,7 +710,7 @@ module tb_lhr_host #(
             fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
           end
         end
-        "fixed": fixed_timing = num(words[1]) != 0;
+        "fixed": u_axil.set_fixed(num(words[1]) != 0);
         "irq_log": begin
           if (regs_fd != 0) begin
             $fdisplay(regs_fd, "L %0d %s 000 %08h 0 %0d", run_index, words[1], i_irq === 1'b1,
@@ -885,7 +741,7 @@ module tb_lhr_host #(
     repeat (10) @(posedge i_clk);
     in_reset = 1'b0;
     o_rst_n <= 1'b1;
-    just_reset = 1'b1;
+    u_axil.reset_end();
     event_line($sformatf("reset 0 0 %0d", cycle + 1));
     run_script();
   end

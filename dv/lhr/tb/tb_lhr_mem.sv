@@ -28,6 +28,7 @@ module tb_lhr_mem #(
 );
 
   import tb_lhr_pkg::*;
+  import tb_rand_pkg::*;
 
   localparam int unsigned MAX_BEATS = 16;
   localparam int unsigned MAX_OUTSTANDING = 4;

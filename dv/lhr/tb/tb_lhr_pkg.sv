@@ -61,39 +61,6 @@ package tb_lhr_pkg;
   int unsigned     sensor_columns;
   int unsigned     beat_runs;
 
-  // Random numbers: each process keeps its own xorshift state drawn from the seed
-  function automatic longint unsigned rng_init(longint unsigned salt);
-    longint unsigned seed;
-    longint unsigned state;
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
-    state = (seed ^ (salt << 32)) * 64'hD134_2543_DE82_EF95 + 64'h9E37_79B9_7F4A_7C15;
-    if (state == 0) state = 64'h1;
-    return state;
-  endfunction
-
-  function automatic longint unsigned rand64(ref longint unsigned state);
-    longint unsigned x;
-    x = state;
-    x ^= x >> 12;
-    x ^= x << 25;
-    x ^= x >> 27;
-    state = x;
-    return x * 64'h2545_F491_4F6C_DD1D;
-  endfunction
-
-  function automatic int unsigned rand_range(ref longint unsigned state, input int unsigned lo,
-                                             input int unsigned hi);
-    longint unsigned span;
-    if (hi <= lo) return lo;
-    span = longint'(hi) - longint'(lo) + 1;
-    return lo + int'((rand64(state) >> 16) % span);
-  endfunction
-
-  function automatic bit chance(ref longint unsigned state, input int unsigned percent);
-    return rand_range(state, 0, 99) < percent;
-  endfunction
-
   // Log and verdict
   function automatic void log_line(string text);
     $display("%s", text);
@@ -161,77 +128,6 @@ package tb_lhr_pkg;
     if (log_fd != 0) $fclose(log_fd);
     log_fd = 0;
     $finish;
-  endfunction
-
-  // Text parsing
-  function automatic bit is_space(byte c);
-    return c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13;
-  endfunction
-
-  function automatic int hex_digit(byte c);
-    if (c >= "0" && c <= "9") return int'(c) - 48;
-    if (c >= "a" && c <= "f") return int'(c) - 87;
-    if (c >= "A" && c <= "F") return int'(c) - 55;
-    return -1;
-  endfunction
-
-  // Split a line into words, dropping a '#' comment
-  function automatic void split_words(string line, output string words[$]);
-    int start;
-    int stop;
-    words = {};
-    start = -1;
-    stop = line.len();
-    for (int i = 0; i < line.len(); i++) begin
-      if (line.getc(i) == "#") begin
-        stop = i;
-        break;
-      end
-    end
-    for (int i = 0; i <= stop; i++) begin
-      if (i == stop || is_space(line.getc(i))) begin
-        if (start >= 0) words.push_back(line.substr(start, i - 1));
-        start = -1;
-      end else if (start < 0) begin
-        start = i;
-      end
-    end
-  endfunction
-
-  // Parse 0x-hex or decimal, with optional '_' separators
-  function automatic bit parse_num(string text, output longint unsigned value);
-    int start;
-    bit hex;
-    int digits;
-    value = 0;
-    hex = text.len() > 2 && text.getc(0) == "0" && (text.getc(1) == "x" || text.getc(1) == "X");
-    start = hex ? 2 : 0;
-    digits = 0;
-    for (int i = start; i < text.len(); i++) begin
-      byte c;
-      int d;
-      c = text.getc(i);
-      if (c == "_") continue;
-      d = hex_digit(c);
-      if (d < 0 || (!hex && d > 9)) return 1'b0;
-      if (hex && digits >= 16) return 1'b0;
-      value = hex ? (value << 4) | longint'(d) : value * 10 + longint'(d);
-      digits++;
-    end
-    return digits != 0;
-  endfunction
-
-  // Parse up to 20 hex digits without a prefix
-  function automatic bit parse_hex(string text, output logic [79:0] value);
-    value = '0;
-    if (text.len() == 0 || text.len() > 20) return 1'b0;
-    for (int i = 0; i < text.len(); i++) begin
-      int d;
-      d = hex_digit(text.getc(i));
-      if (d < 0) return 1'b0;
-      value = (value << 4) | 80'(d);
-    end
-    return 1'b1;
   endfunction
 
   // Ring slots

@@ -13,6 +13,7 @@ module tb_lhr_sensor #(
 );
 
   import tb_lhr_pkg::*;
+  import tb_text_pkg::*;
 
   typedef struct {
     int unsigned       gap;

@@ -1,7 +1,7 @@
-// AXI4-Lite host model
+// Tychy-PTA host script
 
 // verilator coverage_off
-module tb_axil_host #(
+module tb_host #(
   parameter int unsigned ADDR_W = 12,
   parameter int unsigned DATA_W = 32,
   parameter int unsigned MEM_ADDR_W = 40
@@ -51,37 +51,50 @@ module tb_axil_host #(
   int unsigned reset_cycles = 8;
   longint unsigned rng;
 
+  // Register port
+  tb_axil_host #(
+    .ADDR_W          (ADDR_W),
+    .DATA_W          (DATA_W),
+    .RESPONSE_TIMEOUT(RESPONSE_TIMEOUT),
+    .RNG_SALT        (64'd4)
+  ) u_axil (
+    .i_clk        (i_clk),
+    .i_cycle      (tb_pkg::cycle),
+    .o_awvalid    (o_awvalid),
+    .i_awready    (i_awready),
+    .o_awaddr     (o_awaddr),
+    .o_awprot     (o_awprot),
+    .o_wvalid     (o_wvalid),
+    .i_wready     (i_wready),
+    .o_wdata      (o_wdata),
+    .o_wstrb      (o_wstrb),
+    .i_bvalid     (i_bvalid),
+    .o_bready     (o_bready),
+    .i_bresp      (i_bresp),
+    .o_arvalid    (o_arvalid),
+    .i_arready    (i_arready),
+    .o_araddr     (o_araddr),
+    .o_arprot     (o_arprot),
+    .i_rvalid     (i_rvalid),
+    .o_rready     (o_rready),
+    .i_rdata      (i_rdata),
+    .i_rresp      (i_rresp),
+    .o_write_taken(),
+    .o_b_first    (),
+    .o_read_taken ()
+  );
+
   initial begin
     o_rst_n = 1'b0;
-    o_awvalid = 1'b0;
-    o_awaddr = '0;
-    o_awprot = '0;
-    o_wvalid = 1'b0;
-    o_wdata = '0;
-    o_wstrb = '0;
-    o_bready = 1'b0;
-    o_arvalid = 1'b0;
-    o_araddr = '0;
-    o_arprot = '0;
-    o_rready = 1'b0;
     o_watch_kind = '0;
     o_watch_address = '0;
     o_watch_threshold = 0;
     o_watch_after = 0;
   end
 
-  function automatic string resp_name(logic [1:0] resp);
-    case (resp)
-      2'b00: return "OKAY";
-      2'b01: return "EXOKAY";
-      2'b10: return "SLVERR";
-      default: return "DECERR";
-    endcase
-  endfunction
-
   function automatic longint unsigned num(string text);
     longint unsigned value;
-    void'(tb_pkg::parse_num(text, value));
+    void'(tb_text_pkg::parse_num(text, value));
     return value;
   endfunction
 
@@ -131,7 +144,7 @@ module tb_axil_host #(
     for (int i = 1; i <= args; i++) begin
       longint unsigned value;
       if (i == text_word) continue;
-      if (!tb_pkg::parse_num(words[i], value)) return $sformatf("bad number '%s'", words[i]);
+      if (!tb_text_pkg::parse_num(words[i], value)) return $sformatf("bad number '%s'", words[i]);
     end
     if (addr_word != 0 && num(words[addr_word]) >= (64'd1 << ADDR_W)) begin
       return "register address out of range";
@@ -176,7 +189,7 @@ module tb_axil_host #(
     line_no = 0;
     while ($fgets(line, fd) != 0) begin
       line_no++;
-      tb_pkg::split_words(line, words);
+      tb_text_pkg::split_words(line, words);
       if (words.size() == 0) continue;
       problem = check_line(words);
       if (problem != "") begin
@@ -193,92 +206,28 @@ module tb_axil_host #(
 
   // Wait a few random cycles, except in the first cycle after reset
   task automatic gap();
-    if (!just_reset) repeat (tb_pkg::rand_range(rng, 0, MAX_GAP)) @(posedge i_clk);
+    if (!just_reset) repeat (tb_rand_pkg::rand_range(rng, 0, MAX_GAP)) @(posedge i_clk);
   endtask
 
-  // One register write; AW and W go together or either one first
+  // One register write of a whole word
   task automatic lite_write(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] data,
                             output logic [1:0] resp);
-    int unsigned order;
-    bit aw_done;
-    bit w_done;
-    int unsigned waited;
-    order = tb_pkg::rand_range(rng, 0, 2);
-    o_awaddr <= addr;
-    o_awprot <= '0;
-    o_wdata <= data;
-    o_wstrb <= '1;
-    o_awvalid <= order != 2;
-    o_wvalid <= order != 1;
-    o_bready <= tb_pkg::chance(rng, 70);
-    aw_done = 1'b0;
-    w_done = 1'b0;
-    waited = 0;
-    forever begin
-      @(posedge i_clk);
-      waited++;
-      if (waited == 1 && just_reset && !(o_awvalid && i_awready) && !(o_wvalid && i_wready)) begin
-        tb_pkg::fail("register port: write not taken in the first cycle after reset");
-      end
-      if (o_bready && i_bvalid) begin
-        if (!aw_done || !w_done) tb_pkg::fail("register port: B before AW and W were taken");
-        resp = i_bresp;
-        o_bready <= 1'b0;
-        break;
-      end
-      if (o_awvalid && i_awready) begin
-        aw_done = 1'b1;
-        o_awvalid <= 1'b0;
-        if (!w_done && !o_wvalid) o_wvalid <= 1'b1;
-      end
-      if (o_wvalid && i_wready) begin
-        w_done = 1'b1;
-        o_wvalid <= 1'b0;
-        if (!aw_done && !o_awvalid) o_awvalid <= 1'b1;
-      end
-      o_bready <= tb_pkg::chance(rng, 70);
-      if (waited > RESPONSE_TIMEOUT) begin
-        tb_pkg::fail($sformatf("register port: write of 0x%03h got no response", addr));
-        break;
-      end
-    end
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    bit aborted;
+    string problem;
+    u_axil.write(addr, data, '1, resp, hs_cycle, b_cycle, aborted, problem);
+    if (problem != "") tb_pkg::fail(problem);
     just_reset = 1'b0;
   endtask
 
   task automatic lite_read(logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
                            output logic [1:0] resp);
-    bit ar_done;
-    int unsigned waited;
-    o_araddr <= addr;
-    o_arprot <= '0;
-    o_arvalid <= 1'b1;
-    o_rready <= tb_pkg::chance(rng, 70);
-    ar_done = 1'b0;
-    waited = 0;
-    forever begin
-      @(posedge i_clk);
-      waited++;
-      if (waited == 1 && just_reset && !i_arready) begin
-        tb_pkg::fail("register port: read not taken in the first cycle after reset");
-      end
-      if (o_rready && i_rvalid) begin
-        if (!ar_done) tb_pkg::fail("register port: R before AR was taken");
-        data = i_rdata;
-        resp = i_rresp;
-        o_rready <= 1'b0;
-        if (o_arvalid) o_arvalid <= 1'b0;
-        break;
-      end
-      if (o_arvalid && i_arready) begin
-        ar_done = 1'b1;
-        o_arvalid <= 1'b0;
-      end
-      o_rready <= tb_pkg::chance(rng, 70);
-      if (waited > RESPONSE_TIMEOUT) begin
-        tb_pkg::fail($sformatf("register port: read of 0x%03h got no response", addr));
-        break;
-      end
-    end
+    longint unsigned ar_cycle;
+    bit aborted;
+    string problem;
+    u_axil.read(addr, data, resp, ar_cycle, aborted, problem);
+    if (problem != "") tb_pkg::fail(problem);
     just_reset = 1'b0;
   endtask
 
@@ -286,14 +235,11 @@ module tb_axil_host #(
   // the next command drives its request in the first cycle after reset.
   task automatic apply_reset(int unsigned cycles);
     o_rst_n <= 1'b0;
-    o_awvalid <= 1'b0;
-    o_wvalid <= 1'b0;
-    o_bready <= 1'b0;
-    o_arvalid <= 1'b0;
-    o_rready <= 1'b0;
+    u_axil.reset_begin();
     repeat (cycles) @(posedge i_clk);
     o_rst_n <= 1'b1;
     just_reset = 1'b1;
+    u_axil.reset_end();
   endtask
 
   // Wait for a condition at the memory port, then reset in the cycle it holds.
@@ -327,61 +273,23 @@ module tb_axil_host #(
                                 logic [ADDR_W-1:0] raddr, string where,
                                 output logic [1:0] wresp, output logic [DATA_W-1:0] rdata,
                                 output logic [1:0] rresp);
-    bit aw_done;
-    bit w_done;
-    bit ar_done;
-    bit b_done;
-    bit r_done;
-    int unsigned waited;
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    longint unsigned ar_cycle;
+    bit write_aborted;
+    bit read_aborted;
+    string write_problem;
+    string read_problem;
     if (!just_reset) tb_pkg::fail($sformatf("%s: not in the first cycle after reset", where));
-    o_awaddr <= waddr;
-    o_awprot <= '0;
-    o_wdata <= wdata;
-    o_wstrb <= '1;
-    o_araddr <= raddr;
-    o_arprot <= '0;
-    o_awvalid <= 1'b1;
-    o_wvalid <= 1'b1;
-    o_arvalid <= 1'b1;
-    o_bready <= 1'b1;
-    o_rready <= 1'b1;
-    {aw_done, w_done, ar_done, b_done, r_done} = '0;
-    waited = 0;
-    while (!(b_done && r_done)) begin
-      @(posedge i_clk);
-      waited++;
-      if (waited == 1 && !(o_awvalid && i_awready && o_wvalid && i_wready)) begin
-        tb_pkg::fail($sformatf("%s: write not taken in the first cycle after reset", where));
-      end
-      if (o_arvalid && i_arready) begin
-        if (!(aw_done && w_done)) tb_pkg::fail($sformatf("%s: read taken before the write", where));
-        ar_done = 1'b1;
-        o_arvalid <= 1'b0;
-      end
-      if (o_awvalid && i_awready) begin
-        aw_done = 1'b1;
-        o_awvalid <= 1'b0;
-      end
-      if (o_wvalid && i_wready) begin
-        w_done = 1'b1;
-        o_wvalid <= 1'b0;
-      end
-      if (o_bready && i_bvalid) begin
-        b_done = 1'b1;
-        wresp = i_bresp;
-        o_bready <= 1'b0;
-      end
-      if (o_rready && i_rvalid) begin
-        r_done = 1'b1;
-        rdata = i_rdata;
-        rresp = i_rresp;
-        o_rready <= 1'b0;
-      end
-      if (waited > RESPONSE_TIMEOUT) begin
-        tb_pkg::fail($sformatf("%s: no response after %0d cycles", where, waited));
-        break;
-      end
-    end
+    u_axil.set_fixed(1'b1);
+    fork
+      u_axil.write(waddr, wdata, '1, wresp, hs_cycle, b_cycle, write_aborted, write_problem);
+      u_axil.read(raddr, rdata, rresp, ar_cycle, read_aborted, read_problem);
+    join
+    u_axil.set_fixed(1'b0);
+    if (write_problem != "") tb_pkg::fail($sformatf("%s: %s", where, write_problem));
+    if (read_problem != "") tb_pkg::fail($sformatf("%s: %s", where, read_problem));
+    if (ar_cycle <= hs_cycle) tb_pkg::fail($sformatf("%s: read taken before the write", where));
     just_reset = 1'b0;
   endtask
 
@@ -394,14 +302,16 @@ module tb_axil_host #(
       "write": begin
         gap();
         lite_write(ADDR_W'(num(words[1])), DATA_W'(num(words[2])), resp);
-        if (resp !== 2'b00) tb_pkg::fail($sformatf("%s: response %s", where, resp_name(resp)));
+        if (resp !== 2'b00) begin
+          tb_pkg::fail($sformatf("%s: response %s", where, u_axil.resp_name(resp)));
+        end
       end
       "write_resp": begin
         gap();
         lite_write(ADDR_W'(num(words[1])), DATA_W'(num(words[2])), resp);
         if (resp !== 2'(num(words[3]))) begin
-          tb_pkg::fail($sformatf("%s: response %s, expected %s", where, resp_name(resp),
-                                 resp_name(2'(num(words[3])))));
+          tb_pkg::fail($sformatf("%s: response %s, expected %s", where, u_axil.resp_name(resp),
+                                 u_axil.resp_name(2'(num(words[3])))));
         end
       end
       "read": begin
@@ -411,7 +321,9 @@ module tb_axil_host #(
         mask = DATA_W'(num(words[3]));
         gap();
         lite_read(ADDR_W'(num(words[1])), data, resp);
-        if (resp !== 2'b00) tb_pkg::fail($sformatf("%s: response %s", where, resp_name(resp)));
+        if (resp !== 2'b00) begin
+          tb_pkg::fail($sformatf("%s: response %s", where, u_axil.resp_name(resp)));
+        end
         if ((data & mask) !== (expect_value & mask)) begin
           tb_pkg::fail($sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h", where,
                                  data, expect_value, mask));
@@ -421,8 +333,8 @@ module tb_axil_host #(
         gap();
         lite_read(ADDR_W'(num(words[1])), data, resp);
         if (resp !== 2'(num(words[2]))) begin
-          tb_pkg::fail($sformatf("%s: response %s, expected %s", where, resp_name(resp),
-                                 resp_name(2'(num(words[2])))));
+          tb_pkg::fail($sformatf("%s: response %s, expected %s", where, u_axil.resp_name(resp),
+                                 u_axil.resp_name(2'(num(words[2])))));
         end
       end
       "poll": begin
@@ -438,7 +350,7 @@ module tb_axil_host #(
           gap();
           lite_read(ADDR_W'(num(words[1])), data, resp);
           if (resp !== 2'b00) begin
-            tb_pkg::fail($sformatf("%s: response %s", where, resp_name(resp)));
+            tb_pkg::fail($sformatf("%s: response %s", where, u_axil.resp_name(resp)));
             break;
           end
           if ((data & mask) === value) break;
@@ -457,6 +369,7 @@ module tb_axil_host #(
         limit = num(words[2]);
         waited = 0;
         just_reset = 1'b0;
+        u_axil.leave_first_cycle();
         while (i_irq !== level) begin
           @(posedge i_clk);
           waited++;
@@ -468,6 +381,7 @@ module tb_axil_host #(
       end
       "idle": begin
         just_reset = 1'b0;
+        u_axil.leave_first_cycle();
         repeat (int'(num(words[1]))) @(posedge i_clk);
       end
       "mem_load": tb_pkg::mem_load({tb_pkg::case_dir, "/", words[1]});
@@ -487,10 +401,10 @@ module tb_axil_host #(
         write_and_read(ADDR_W'(num(words[1])), DATA_W'(num(words[2])), ADDR_W'(num(words[3])),
                        where, resp, rdata, rresp);
         if (resp !== 2'b00) begin
-          tb_pkg::fail($sformatf("%s: write response %s", where, resp_name(resp)));
+          tb_pkg::fail($sformatf("%s: write response %s", where, u_axil.resp_name(resp)));
         end
         if (rresp !== 2'b00) begin
-          tb_pkg::fail($sformatf("%s: read response %s", where, resp_name(rresp)));
+          tb_pkg::fail($sformatf("%s: read response %s", where, u_axil.resp_name(rresp)));
         end
         if ((rdata & mask) !== (expect_value & mask)) begin
           tb_pkg::fail($sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h", where,
@@ -510,7 +424,9 @@ module tb_axil_host #(
       "stat": begin
         gap();
         lite_read(ADDR_W'(num(words[2])), data, resp);
-        if (resp !== 2'b00) tb_pkg::fail($sformatf("%s: response %s", where, resp_name(resp)));
+        if (resp !== 2'b00) begin
+          tb_pkg::fail($sformatf("%s: response %s", where, u_axil.resp_name(resp)));
+        end
         tb_pkg::log_line($sformatf("STAT %s %0d", words[1], data));
       end
       "end": tb_pkg::pass();
@@ -528,7 +444,7 @@ module tb_axil_host #(
       $finish;
     end else begin
       tb_pkg::open_log(dir);
-      rng = tb_pkg::rng_init(64'd3);
+      rng = tb_rand_pkg::rng_init(64'd3);
       void'($value$plusargs("reset_cycles=%d", reset_cycles));
       if (reset_cycles == 0) reset_cycles = 1;
       tb_pkg::mem_load({dir, "/mem.hex"});
@@ -537,7 +453,7 @@ module tb_axil_host #(
       @(posedge i_clk);
       apply_reset(reset_cycles);
       foreach (script[i]) begin
-        tb_pkg::split_words(script[i], words);
+        tb_text_pkg::split_words(script[i], words);
         $display("HOST %0d: %s", tb_pkg::cycle, words[0]);
         run_command(words, script_line[i]);
         if (tb_pkg::failed || tb_pkg::done) break;
