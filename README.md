@@ -173,6 +173,11 @@ candidates. target_rate_cluster_all queries every point of the same scene.
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
   harness.
+- The AXI4-Lite slave that both blocks share in rtl/common has no mutant
+  row, because draws leave out rtl/common. In a trial outside the tables the
+  command unit test missed two of its faults (bvalid set by reset, and AW
+  not held when it arrives before W), and the top-level test ring_doorbell
+  killed both.
 - The units are laid out alone, so a path between two units is timed only
   against the port budgets. Every unit was laid out at commit 22b4773 (make pnr-all) with every net
   routed, no DRC violation and positive setup and hold slack at WC and BC.
