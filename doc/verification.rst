@@ -11,7 +11,12 @@ Top-level testbench
 -------------------
 
 ``dv/tb/tb_top.sv`` holds the block, an AXI4 memory model and an AXI4-Lite
-host model. The memory model gives random read latency, responses out of
+host model. The host runs the test's script through the register port
+driver that Tychy-LHR uses too (``dv/common/tb_axil_host.sv``). Each write
+presents AW and W together or either one first, each after a random delay
+of 0 to 3 cycles, ``bready`` and ``rready`` follow by 0 to 2 cycles, and an
+access in the first cycle after a reset must be taken in that cycle. The
+memory model gives random read latency, responses out of
 order across IDs and interleaved beat by beat, random backpressure on every
 channel, error responses in address ranges that the host script sets, and
 drops every outstanding transaction on a reset. On request it also holds W
