@@ -106,16 +106,18 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
+The rate and MAC figures are those of commit 84b2131, whose shared register
+port driver moved the host's accesses by a few cycles.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.53 | 1.00 | 80.1 % | target_rate_sweep, target_mac_sweep |
+| Lidar sweep | 11.51 | 1.00 | 79.9 % | target_rate_sweep, target_mac_sweep |
 | Ground plane | 12.25 | 1.02 | 97.0 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.38 | 1.00 | 96.4 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 20.25 (missed) | 1.45 | 88.8 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.73 | 1.57 (missed) | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.72 | 1.00 | 86.4 % | target_rate, target_mac |
-| Ground, one query for four points | 20.99 (missed) | 1.05 | | target_rate_sparse |
+| Boxes | 12.37 | 1.00 | 96.2 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 20.07 (missed) | 1.45 | 88.6 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.82 | 1.58 (missed) | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.69 | 1.00 | 87.0 % | target_rate, target_mac |
+| Ground, one query for four points | 20.93 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -145,14 +147,14 @@ candidates. target_rate_cluster_all queries every point of the same scene.
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 20.25 cycles a query. The cache fetches 1.45 times the
+  the query rate at 20.07 cycles a query. The cache fetches 1.45 times the
   distinct pages, and at that ratio the read port must carry 16.9 beats a
   query (12.3 with every page fetched once). The read port meets 16 cycles a
   query only below a ratio of 1.36, and the replacement model's best
   possible order gives 1.34. The test is a listed known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
-  the cache fetches 1.57 times the distinct pages against the target of
-  1.5. The query rate holds at 13.73 cycles a query, because at that ratio
+  the cache fetches 1.58 times the distinct pages against the target of
+  1.5. The query rate holds at 13.82 cycles a query, because at that ratio
   the read port carries only 8.9 beats a query (6.5 with every page fetched
   once). The replacement model predicts 1.54 for the distance classes and
   1.43 for the best possible order. The test is a listed known failure.
