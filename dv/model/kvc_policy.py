@@ -22,6 +22,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 SLOTS = 128
 GRID_TOP = 65535
 CLASS_CAP = 14
+FRONT = 2
 
 
 def offset_binary(voxel):
@@ -98,6 +99,40 @@ class Cache:
             return CLASS_CAP + 1
         return min(CLASS_CAP, (use ^ reference).bit_length())
 
+    def next_key(self, slot, mantissa, cap):
+        """Leading bits of the Morton distance to the next use: the bit length, capped, and
+        `mantissa` bits below the leading one, with the top key for no further use."""
+        reference = self.history[max(0, len(self.history) - 1 - self.lag)]
+        use = self.next_code(slot, reference)
+        if use is None:
+            return (cap + 1) << mantissa
+        distance = use - reference
+        length = distance.bit_length()
+        if length >= cap:
+            return cap << mantissa
+        below = max(length - 1, 0)
+        fraction = distance & ((1 << below) - 1)
+        if below >= mantissa:
+            fraction >>= below - mantissa
+        else:
+            fraction <<= mantissa - below
+        return (length << mantissa) | fraction
+
+    def rank_of(self, slot):
+        """Victim rank of a keyed policy; the largest goes first."""
+        if self.policy == "distance_class":
+            return self.distance_class(slot)
+        if self.policy.startswith("key"):
+            fields = self.policy.split(":")
+            mantissa = int(fields[1])
+            cap = int(fields[2]) if len(fields) > 2 else CLASS_CAP
+            return self.next_key(slot, mantissa, cap)
+        raise ValueError(self.policy)
+
+    def best(self, slots):
+        """Largest rank among the slots, the lowest slot number on a tie."""
+        return max(slots, key=lambda slot: (self.rank_of(slot), -slot), default=None)
+
     def pick(self):
         for slot in self.free:
             if slot not in self.codes:
@@ -112,9 +147,8 @@ class Cache:
         if self.policy == "morton_next":
             return max(self.free, key=lambda s: (self.next_code(s, self.reference) or 1 << 60,
                                                  -self.rank[s]))
-        if self.policy == "distance_class":
-            # Highest class first, ties to the lowest slot number
-            return max(self.free, key=lambda slot: (self.distance_class(slot), -slot))
+        if self.policy == "distance_class" or self.policy.startswith("key"):
+            return self.best(self.free)
         if self.policy == "opt":
             best = None
             best_use = -1
@@ -125,10 +159,10 @@ class Cache:
             return best
         raise ValueError(self.policy)
 
-    def lookup(self, page, voxel):
+    def lookup(self, page, voxel, victim=None):
         slot = self.page_slot.get(page)
         if slot is None:
-            slot = self.pick()
+            slot = self.pick() if victim is None else victim
             old = self.slot_page.pop(slot, None)
             if old is not None:
                 del self.page_slot[old]
@@ -188,6 +222,81 @@ def replay(groups, policy, window, lag=1):
     return cache.fetches
 
 
+def replay_front(groups, policy, window, lag=1, gap=16):
+    """Look up pairs of pages a cycle with victims only from two front entries.
+
+    One listed slot a cycle moves into a free front entry, never while an unlink waits. It is
+    the slot of the best rank (the hint), which is usable only every other cycle in a run of
+    moves, or the oldest released slot when both entries were empty at the start of the
+    cycle. A pair with a miss that finds no entry stalls. `gap` idle cycles follow each
+    group's lookups."""
+    cache = Cache(policy, None, lag)
+    front = []
+    state = {"unlinks": 0, "staged": False, "hinted": False, "entries": 0}
+
+    def rank(slot):
+        if slot not in cache.codes:
+            return 1 << 20
+        return cache.rank_of(slot)
+
+    def move(pushed=0):
+        """End a cycle: decide the move on the registered state, then advance the unlinks."""
+        blocked = state["unlinks"] > 0 or state["staged"]
+        state["staged"] = state["unlinks"] > 0
+        state["unlinks"] = max(0, state["unlinks"] - 1) + pushed
+        hinted = False
+        if not blocked and state["entries"] < FRONT and cache.free:
+            slot = None
+            if not state["hinted"]:
+                slot = max(cache.free, key=lambda s: (rank(s), -s))
+                hinted = True
+            elif state["entries"] == 0:
+                slot = next(iter(cache.free))
+            if slot is not None:
+                del cache.free[slot]
+                front.append(slot)
+        state["hinted"] = hinted
+        state["entries"] = len(front)
+
+    held = []
+    for number, group in enumerate(groups):
+        cache.now = number
+        cache.reference = group["code"]
+        cache.history.append(group["code"])
+        slots = []
+        pages = group["pages"]
+        for first in range(0, len(pages), 2):
+            pair = pages[first:first + 2]
+            while True:
+                hit_slots = [cache.page_slot.get(page) for page, _ in pair]
+                misses = sum(slot is None for slot in hit_slots)
+                spare = [slot for slot in front if slot not in hit_slots]
+                if misses <= len(spare):
+                    break
+                move()
+            victims = iter(spare)
+            pushed = 0
+            for (page, voxel), slot in zip(pair, hit_slots):
+                if slot is None:
+                    victim = next(victims)
+                    front.remove(victim)
+                    slots.append(cache.lookup(page, voxel, victim))
+                    continue
+                if slot in front:
+                    front.remove(slot)
+                elif slot in cache.free:
+                    pushed += 1
+                slots.append(cache.lookup(page, voxel))
+            move(pushed)
+        held.append(slots)
+        if len(held) >= window:
+            for slot in held.pop(0):
+                cache.release(slot)
+        for _ in range(gap):
+            move()
+    return cache.fetches
+
+
 def read_beats(plan, job, groups, ratio):
     """Read beats a query at a fetch ratio: page fills, then query records and Q rows."""
     build = job.build.model
@@ -206,9 +315,15 @@ def main(argv=None):
     parser.add_argument("--job", default="a")
     parser.add_argument("--windows", default="3,4,5",
                         help="groups pinned at a lookup, the current one included")
-    parser.add_argument("--policies", default="lru,dead_first,distance_class,morton_next,opt")
+    parser.add_argument("--policies", default="lru,dead_first,distance_class,morton_next,opt",
+                        help="also key:M or key:M:CAP, M bits below the leading one of the "
+                        "next use distance with its bit length capped at CAP")
     parser.add_argument("--lag", type=int, default=1,
                         help="groups by which the distance classes' reference trails")
+    parser.add_argument("--front", action="store_true",
+                        help="take victims only from the release list's two front entries")
+    parser.add_argument("--gap", type=int, default=16,
+                        help="idle cycles after each group's lookups, with --front")
     args = parser.parse_args(argv)
     windows = [int(w) for w in args.windows.split(",")]
     policies = args.policies.split(",")
@@ -225,7 +340,10 @@ def main(argv=None):
         results = {}
         for policy in policies:
             for window in windows:
-                fetches = replay(groups, policy, window, args.lag)
+                if args.front:
+                    fetches = replay_front(groups, policy, window, args.lag, args.gap)
+                else:
+                    fetches = replay(groups, policy, window, args.lag)
                 ratio = fetches / max(distinct, 1)
                 results[f"{policy}/{window}"] = ratio
                 print(f"  {policy:12s} window {window}: {fetches} fetches, ratio {ratio:.3f}, "
