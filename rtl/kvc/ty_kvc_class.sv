@@ -72,35 +72,35 @@ module ty_kvc_class
   endfunction
 
   // Slot state
-  uvoxel_t [  KVC_SLOTS-1:0]               voxel_r;
-  logic    [    CLASS_W-1:0]               class_r       [KVC_SLOTS];
-  code_t                                   ref_r;
+  uvoxel_t [  KVC_SLOTS-1:0]              voxel_r;
+  logic    [    CLASS_W-1:0]              class_r       [KVC_SLOTS];
+  code_t                                  ref_r;
 
-  // Allocations wait one cycle for the neighbor offset to be added
-  logic    [            1:0]               alloc_valid_r;
-  slot_t   [            1:0]               alloc_slot_r;
-  logic    [            1:0][OFFSET_W-1:0] alloc_off_r;
-  uvoxel_t                                 alloc_voxel_r;
-  logic    [OFFSET_SPAN-1:0][         2:0] delta_up;
-  logic    [OFFSET_SPAN-1:0][         2:0] delta_down;
+  // Allocations wait one cycle with the page voxel of each lane
+  logic    [            1:0]              alloc_valid_r;
+  slot_t   [            1:0]              alloc_slot_r;
+  uvoxel_t [            1:0]              page_voxel_r;
+  uvoxel_t                                alloc_voxel;
+  logic    [OFFSET_SPAN-1:0][        2:0] delta_up;
+  logic    [OFFSET_SPAN-1:0][        2:0] delta_down;
 
   // Sweep stages
-  slot_t                                   sweep_slot_r;
-  logic    [     STAGES-1:0]               stage_valid_r;
-  slot_t   [     STAGES-1:0]               stage_slot_r;
-  logic    [     STAGES-1:0]               stage_known_r;
-  uvoxel_t                                 center_r;
-  code_t                                   ref_1_r;
-  ucoord_t [            2:0][         2:0] axis_r;
-  logic    [            2:0][         2:0] axis_in_r;
-  code_t                                   ref_2_r;
-  logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_r;
-  logic    [      LINES-1:0][ CLASS_W-1:0] line_r;
-  logic    [     STAGES-1:0]               stage_kill;
-  logic    [    OFFSETS-1:0][ CLASS_W-1:0] length_nxt;
-  logic    [    CLASS_W-1:0]               nearest;
-  uvoxel_t                                 ref_voxel;
-  logic                                    read_kill;
+  slot_t                                  sweep_slot_r;
+  logic    [     STAGES-1:0]              stage_valid_r;
+  slot_t   [     STAGES-1:0]              stage_slot_r;
+  logic    [     STAGES-1:0]              stage_known_r;
+  uvoxel_t                                center_r;
+  code_t                                  ref_1_r;
+  ucoord_t [            2:0][        2:0] axis_r;
+  logic    [            2:0][        2:0] axis_in_r;
+  code_t                                  ref_2_r;
+  logic    [    OFFSETS-1:0][CLASS_W-1:0] length_r;
+  logic    [      LINES-1:0][CLASS_W-1:0] line_r;
+  logic    [     STAGES-1:0]              stage_kill;
+  logic    [    OFFSETS-1:0][CLASS_W-1:0] length_nxt;
+  logic    [    CLASS_W-1:0]              nearest;
+  uvoxel_t                                ref_voxel;
+  logic                                   read_kill;
 
   // Load the reference with each pair that leaves the decision stage
   assign ref_voxel = unsigned_of(i_ref_voxel);
@@ -113,7 +113,19 @@ module ty_kvc_class
     end
   end
 
-  // Register allocations, then add the offset of the lane's entry
+  // Offsets past the last one never arrive, and their entries are zero
+  for (genvar o = 0; o < OFFSET_SPAN; o++) begin : g_delta
+    for (genvar a = 0; a < 3; a++) begin : g_axis
+      assign delta_up[o][a]   = o < OFFSETS && delta_of(o, a) == 2'sd1;
+      assign delta_down[o][a] = o < OFFSETS && delta_of(o, a) == -2'sd1;
+    end
+  end
+
+  // Add the offset of each lane's entry before the allocation is known. The voxel and the offsets
+  // come from the decision stage's registers and only the valids are late, so the adders stay off
+  // the write into the 128 slots.
+  assign alloc_voxel = unsigned_of(i_alloc_voxel);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       alloc_valid_r <= '0;
@@ -123,28 +135,20 @@ module ty_kvc_class
   end
 
   always_ff @(posedge i_clk) begin
-    alloc_slot_r  <= i_alloc_slot;
-    alloc_off_r   <= i_alloc_off;
-    alloc_voxel_r <= unsigned_of(i_alloc_voxel);
-  end
-
-  // Offsets past the last one never arrive, and their entries are zero
-  for (genvar o = 0; o < OFFSET_SPAN; o++) begin : g_delta
-    for (genvar a = 0; a < 3; a++) begin : g_axis
-      assign delta_up[o][a]   = o < OFFSETS && delta_of(o, a) == 2'sd1;
-      assign delta_down[o][a] = o < OFFSETS && delta_of(o, a) == -2'sd1;
+    alloc_slot_r <= i_alloc_slot;
+    for (int i = 0; i < 2; i++) begin
+      for (int a = 0; a < 3; a++) begin
+        page_voxel_r[i][a] <= alloc_voxel[a]
+                            + ucoord_t'(delta_up[i_alloc_off[i]][a])
+                            - ucoord_t'(delta_down[i_alloc_off[i]][a]);
+      end
     end
   end
 
+  // Write the page voxels
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
-      if (alloc_valid_r[i]) begin
-        for (int a = 0; a < 3; a++) begin
-          voxel_r[alloc_slot_r[i]][a] <= alloc_voxel_r[a]
-                                       + ucoord_t'(delta_up[alloc_off_r[i]][a])
-                                       - ucoord_t'(delta_down[alloc_off_r[i]][a]);
-        end
-      end
+      if (alloc_valid_r[i]) voxel_r[alloc_slot_r[i]] <= page_voxel_r[i];
     end
   end
 
