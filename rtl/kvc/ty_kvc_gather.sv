@@ -27,6 +27,7 @@ module ty_kvc_gather
 );
 
   localparam int unsigned LANE_W = $clog2(GATHER_POINTS + 1);
+  localparam int unsigned AHEAD = 2 * GATHER_POINTS;
 
   typedef logic [BANK_GROUP_W-1:0] bank_group_t;
 
@@ -45,6 +46,10 @@ module ty_kvc_gather
   logic        [    SEL_CNT_W-1:0] left_r;
   logic                            first_r;
   gather_ent_t [        MAX_K-1:0] ent_r;
+  logic        [GATHER_POINTS-1:0] ready_r;
+  logic        [        AHEAD-1:0] ready_ahead;
+  logic        [GATHER_POINTS-1:0] ready_load;
+  logic        [    SEL_CNT_W-1:0] left_less   [GATHER_POINTS+1];
 
   logic        [GATHER_POINTS-1:0] avail;
   logic        [GATHER_POINTS-1:0] take;
@@ -61,23 +66,19 @@ module ty_kvc_gather
   logic                            out_valid_r;
   logic                            out_free;
 
-  // Take the next points in order while their bank groups differ
+  // Take the next points in order while their bank groups differ. Every point ahead of a taken
+  // one is taken too, so each point is compared with all points ahead of it, in parallel.
   always_comb begin
-    logic [BANK_GROUPS-1:0] used;
-    logic                   chain;
-    used  = '0;
+    logic chain;
+    for (int i = 0; i < GATHER_POINTS; i++) group[i] = bank_group(ent_r[i].slot, ent_r[i].pos);
     chain = 1'b1;
     taken = '0;
     for (int i = 0; i < GATHER_POINTS; i++) begin
-      group[i] = bank_group(ent_r[i].slot, ent_r[i].pos);
-      avail[i] = SEL_CNT_W'(i) < left_r && i_kv_ready[ent_r[i].slot]
-              && !i_bank_busy[group[i]] && !used[group[i]];
+      avail[i] = SEL_CNT_W'(i) < left_r && ready_r[i] && !i_bank_busy[group[i]];
+      for (int j = 0; j < i; j++) avail[i] = avail[i] && group[i] != group[j];
       take[i] = chain && avail[i];
-      chain = take[i];
-      if (take[i]) begin
-        used[group[i]] = 1'b1;
-        taken          = taken + 1'b1;
-      end
+      chain   = take[i];
+      if (take[i]) taken = LANE_W'(i + 1);
     end
   end
 
@@ -110,18 +111,36 @@ module ty_kvc_gather
     end
   end
 
+  // Look up KV ready a cycle ahead for the points that the next issue can reach. A selected slot
+  // stays pinned, so its ready bit never falls during the gather and a late copy only waits.
+  always_comb begin
+    for (int m = 0; m < AHEAD; m++) ready_ahead[m] = i_kv_ready[ent_r[m].slot];
+    for (int j = 0; j < GATHER_POINTS; j++) ready_load[j] = i_kv_ready[i_job.ent[j].slot];
+  end
+
+  // Form every remaining count ahead of the take chain
+  always_comb begin
+    for (int t = 0; t <= GATHER_POINTS; t++) left_less[t] = left_r - SEL_CNT_W'(t);
+  end
+
+  // Load the job whenever idle, so that the job valid only starts the gather and stays off the
+  // wide entry registers
   always_ff @(posedge i_clk) begin
-    if (!active_r && i_job_valid) begin
+    if (!active_r) begin
       qidx_r  <= i_job.qidx;
       left_r  <= i_job.n_sel;
       first_r <= 1'b1;
       ent_r   <= i_job.ent;
+      ready_r <= ready_load;
     end else if (issue) begin
-      left_r  <= left_r - SEL_CNT_W'(taken);
+      left_r  <= left_less[taken];
       first_r <= 1'b0;
       for (int j = 0; j < MAX_K; j++) begin
         ent_r[j] <= (j + int'(taken) < MAX_K) ? ent_r[j+int'(taken)] : ent_r[j];
       end
+      for (int j = 0; j < GATHER_POINTS; j++) ready_r[j] <= ready_ahead[j+int'(taken)];
+    end else begin
+      ready_r <= ready_ahead[GATHER_POINTS-1:0];
     end
   end
 
@@ -204,6 +223,11 @@ module ty_kvc_gather
   a_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     issue && take[0] |-> i_kv_ready[ent_r[0].slot]);
+  for (genvar j = 0; j < GATHER_POINTS; j++) begin : g_ready_check
+    a_ready_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      active_r && SEL_CNT_W'(j) < left_r && ready_r[j] |-> i_kv_ready[ent_r[j].slot]);
+  end
   a_read_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) (o_rd_en & i_bank_busy) == '0);
 `endif
