@@ -156,9 +156,11 @@ module ty_kvc_cand
     end
   end
 
+  // Load each stage's data whenever the stage can take a beat, which keeps the late fire
+  // signals off the wide registers. A stage that takes no beat is marked empty.
   always_ff @(posedge i_clk) begin
-    if (issue) w1_meta_r <= issue_meta;
-    if (w1_fire) begin
+    if (w1_ready) w1_meta_r <= issue_meta;
+    if (w2_ready) begin
       w2_meta_r <= w1_meta_r;
       w2_row_r  <= w1_row;
     end
