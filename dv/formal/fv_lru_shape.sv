@@ -18,10 +18,13 @@ module fv_lru_shape
   input  logic [2:0][KVC_SLOTS-1:0]              i_link_hot,
   input  logic [FRONT-1:0]                       i_front_valid,
   input  logic [FRONT-1:0][SLOT_W-1:0]           i_front_slot,
+  input  logic [FRONT-1:0][KVC_SLOTS-1:0]        i_front_hot,
   input  logic [1:0][2:0]                        i_q_count,
   input  logic [1:0][1:0]                        i_q_rd,
   input  logic [1:0][1:0]                        i_q_wr,
   input  logic [1:0][UNLINK_DEPTH-1:0][SLOT_W-1:0] i_q_mem,
+  input  logic [1:0]                             i_push_valid,
+  input  logic [1:0][SLOT_W-1:0]                 i_push_slot,
   input  logic                                   i_unlink_valid,
   input  logic [SLOT_W-1:0]                      i_unlink_slot,
   input  logic [KVC_SLOTS-1:0]                   i_unlink_hot,
@@ -89,6 +92,8 @@ module fv_lru_shape
     end
     in_front = '0;
     for (int f = 0; f < FRONT; f++) begin
+      stage_ok = stage_ok &&
+                 i_front_hot[f] == (i_front_valid[f] ? slot_vec_t'(1) << i_front_slot[f] : '0);
       if (i_front_valid[f]) begin
         stage_ok = stage_ok && !in_front[i_front_slot[f]];
         in_front[i_front_slot[f]] = 1'b1;
@@ -111,6 +116,12 @@ module fv_lru_shape
           queue_ok = queue_ok && !o_queued[entry];
           o_queued[entry] = 1'b1;
         end
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (i_push_valid[i]) begin
+        queue_ok = queue_ok && !o_queued[i_push_slot[i]] && i_q_count[i] < 3'(UNLINK_DEPTH);
+        o_queued[i_push_slot[i]] = 1'b1;
       end
     end
     if (i_unlink_valid) begin

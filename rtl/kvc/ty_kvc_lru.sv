@@ -15,10 +15,11 @@ module ty_kvc_lru
     input logic [          2:0][   SLOT_W-1:0] i_append_slot,
     input logic [KVC_SLOTS-1:0][  CLASS_W-1:0] i_class,
 
-    output logic                             o_unlink_room,
-    output logic [    FRONT-1:0]             o_front_valid,
-    output logic [    FRONT-1:0][SLOT_W-1:0] o_front_slot,
-    output logic [KVC_SLOTS-1:0]             o_free
+    output logic                                o_unlink_room,
+    output logic [    FRONT-1:0]                o_front_valid,
+    output logic [    FRONT-1:0][   SLOT_W-1:0] o_front_slot,
+    output logic [    FRONT-1:0][KVC_SLOTS-1:0] o_front_hot,
+    output logic [KVC_SLOTS-1:0]                o_free
 );
 
   // Node KVC_SLOTS is the sentinel, so the list is circular and has no end cases
@@ -32,55 +33,64 @@ module ty_kvc_lru
   typedef logic [NODES-1:0] node_vec_t;
 
   // Links, with both ends of the list also kept one-hot
-  node_t                   next_r              [NODES];
-  node_t                   prev_r              [NODES];
-  node_t                   next_nxt            [NODES];
-  node_t                   prev_nxt            [NODES];
-  slot_vec_t               linked_r;
-  slot_vec_t               linked_nxt;
-  slot_vec_t               head_hot_r;
-  slot_vec_t               head_hot_nxt;
-  node_vec_t               tail_hot_r;
-  node_vec_t               tail_hot_nxt;
-  logic                    empty_r;
-  logic                    empty_nxt;
+  node_t                 next_r          [NODES];
+  node_t                 prev_r          [NODES];
+  node_t                 next_nxt        [NODES];
+  node_t                 prev_nxt        [NODES];
+  slot_vec_t             linked_r;
+  slot_vec_t             linked_nxt;
+  slot_vec_t             head_hot_r;
+  slot_vec_t             head_hot_nxt;
+  node_vec_t             tail_hot_r;
+  node_vec_t             tail_hot_nxt;
+  logic                  empty_r;
+  logic                  empty_nxt;
 
   // Listed slots that no lookup has pinned since they were appended
-  slot_vec_t               listed_r;
-  slot_vec_t               listed_nxt;
+  slot_vec_t             listed_r;
+  slot_vec_t             listed_nxt;
 
-  // Front entries, already taken off the list
-  logic      [  FRONT-1:0] front_valid_r;
-  slot_t     [  FRONT-1:0] front_slot_r;
-  logic      [  FRONT-1:0] front_keep;
-  logic      [  FRONT-1:0] front_valid_nxt;
-  slot_t     [  FRONT-1:0] front_slot_nxt;
+  // Front entries, already taken off the list, with a one-hot copy that is zero when empty
+  logic      [FRONT-1:0] front_valid_r;
+  slot_t     [FRONT-1:0] front_slot_r;
+  slot_vec_t [FRONT-1:0] front_hot_r;
+  logic      [FRONT-1:0] front_keep;
+  logic      [FRONT-1:0] front_valid_nxt;
+  slot_t     [FRONT-1:0] front_slot_nxt;
+  slot_vec_t [FRONT-1:0] front_hot_nxt;
+  logic      [      1:0] pop_taken;
 
   // Unlinks wait in one queue a lane and leave one a cycle
-  logic      [        1:0] unlink_push;
-  logic      [        1:0] unlink_room;
-  logic      [        1:0] unlink_valid;
-  slot_t     [        1:0] unlink_slot;
-  logic      [        1:0] unlink_pop;
-  logic                    unlink_pick_r;
-  logic                    unlink_pick;
-  logic                    unlink_any;
-  logic                    unlink_next_valid_r;
-  slot_t                   unlink_next_r;
-  slot_vec_t               unlink_hot_r;
+  localparam int unsigned UNLINK_CNT_W = $clog2(UNLINK_DEPTH + 1);
+
+  logic      [        1:0]                   unlink_push;
+  logic      [        1:0]                   unlink_push_r;
+  slot_t     [        1:0]                   unlink_push_slot_r;
+  logic      [        1:0]                   unlink_room;
+  logic      [        1:0][UNLINK_CNT_W-1:0] unlink_count;
+  logic      [        1:0]                   unlink_queue_ready;
+  logic      [        1:0]                   unlink_valid;
+  slot_t     [        1:0]                   unlink_slot;
+  logic      [        1:0]                   unlink_pop;
+  logic                                      unlink_pick_r;
+  logic                                      unlink_pick;
+  logic                                      unlink_any;
+  logic                                      unlink_next_valid_r;
+  slot_t                                     unlink_next_r;
+  slot_vec_t                                 unlink_hot_r;
 
   // Appends wait one cycle with their slots decoded
-  logic      [APPENDS-1:0] link_valid_r;
-  slot_t     [APPENDS-1:0] link_slot_r;
-  slot_vec_t [APPENDS-1:0] link_hot_r;
-  node_vec_t [APPENDS-1:0] link_at;
-  logic                    link_any;
-  node_t     [APPENDS-1:0] ap_prev;
-  node_t     [APPENDS-1:0] ap_next;
-  node_t                   first_link;
-  node_t                   last_link;
-  node_vec_t               last_hot;
-  slot_vec_t               first_hot;
+  logic      [APPENDS-1:0]                   link_valid_r;
+  slot_t     [APPENDS-1:0]                   link_slot_r;
+  slot_vec_t [APPENDS-1:0]                   link_hot_r;
+  node_vec_t [APPENDS-1:0]                   link_at;
+  logic                                      link_any;
+  node_t     [APPENDS-1:0]                   ap_prev;
+  node_t     [APPENDS-1:0]                   ap_next;
+  node_t                                     first_link;
+  node_t                                     last_link;
+  node_vec_t                                 last_hot;
+  slot_vec_t                                 first_hot;
 
   // Victim hint: best slot of each span of slots, then of the spans
   typedef struct packed {
@@ -134,7 +144,7 @@ module ty_kvc_lru
   assign head = next_r[SENTINEL];
   // Wait a cycle for a fresh hint rather than move the head, unless no front entry is left
   assign pop = !unlink_next_valid_r && !unlink_any && !front_valid_r[FRONT-1] && !empty_r
-            && (hint_ok || !front_valid_r[0]);
+            && (hint_ok || (!front_valid_r[0] && !(|unlink_push_r)));
   assign rm_valid = unlink_next_valid_r || pop;
   assign hint_ok = hint_valid_r && |(hint_hot_r & listed_r & linked_r);
   assign pop_node = hint_ok ? {1'b0, hint_slot_r} : head;
@@ -253,24 +263,38 @@ module ty_kvc_lru
     end
   end
 
+  // Register each unlink before its queue, to keep the late append valids off the queue's
+  // storage. The room counts the registered unlink, and the head is not moved while one waits
+  // there, because the head may be the slot to unlink.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      unlink_push_r <= '0;
+    end else begin
+      unlink_push_r <= unlink_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) unlink_push_slot_r <= i_take_slot;
+
   for (genvar i = 0; i < 2; i++) begin : g_unlink
     ty_fifo #(
         .DATA_W(SLOT_W),
         .DEPTH (UNLINK_DEPTH)
     ) u_unlink (
-        .i_clk(i_clk),
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_clear),
-        .i_valid(unlink_push[i]),
-        .o_ready(unlink_room[i]),
-        .i_data(i_take_slot[i]),
+        .i_valid(unlink_push_r[i]),
+        .o_ready(unlink_queue_ready[i]),
+        .i_data (unlink_push_slot_r[i]),
         .o_valid(unlink_valid[i]),
         .i_ready(unlink_pop[i]),
-        .o_data(unlink_slot[i]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .o_count()  // occupancy is not needed
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_data (unlink_slot[i]),
+        .o_count(unlink_count[i])
     );
+
+    assign unlink_room[i] = unlink_count[i] + UNLINK_CNT_W'(unlink_push_r[i])
+                          < UNLINK_CNT_W'(UNLINK_DEPTH);
   end
 
   assign o_unlink_room = &unlink_room;
@@ -283,21 +307,28 @@ module ty_kvc_lru
                    && !(i_take_valid[0] && i_take_slot[0] == front_slot_r[f])
                    && !(i_take_valid[1] && i_take_slot[1] == front_slot_r[f]);
     end
-    pop_keep = pop && !(i_take_valid[0] && {1'b0, i_take_slot[0]} == pop_node)
-                   && !(i_take_valid[1] && {1'b0, i_take_slot[1]} == pop_node);
+    // Check a take of the popped slot on the one-hot hit vectors, because only a hit can pin a
+    // listed slot and the slot numbers of the takes arrive late
+    for (int i = 0; i < 2; i++) begin
+      pop_taken[i] = hint_ok ? |(i_take_hit[i] & hint_hot_r) : |(i_take_hit[i] & head_hot_r);
+    end
+    pop_keep = pop && !(i_take_valid[0] && pop_taken[0]) && !(i_take_valid[1] && pop_taken[1]);
     front_valid_nxt = '0;
     front_slot_nxt = front_slot_r;
+    front_hot_nxt = '0;
     fill = 0;
     for (int f = 0; f < FRONT; f++) begin
       if (front_keep[f]) begin
         front_valid_nxt[fill] = 1'b1;
         front_slot_nxt[fill]  = front_slot_r[f];
+        front_hot_nxt[fill]   = front_hot_r[f];
         fill++;
       end
     end
     if (pop_keep) begin
       front_valid_nxt[fill] = 1'b1;
       front_slot_nxt[fill]  = pop_node[SLOT_W-1:0];
+      front_hot_nxt[fill]   = pop_hot;
     end
   end
 
@@ -369,6 +400,7 @@ module ty_kvc_lru
       link_valid_r        <= '0;
       listed_r            <= '1;
       front_valid_r       <= '0;
+      front_hot_r         <= '0;
       unlink_pick_r       <= 1'b0;
       unlink_next_valid_r <= 1'b0;
     end else begin
@@ -381,6 +413,7 @@ module ty_kvc_lru
       link_valid_r        <= i_append_valid;
       listed_r            <= listed_nxt;
       front_valid_r       <= front_valid_nxt;
+      front_hot_r         <= front_hot_nxt;
       unlink_next_valid_r <= unlink_any;
       if (unlink_any) unlink_pick_r <= !unlink_pick;
     end
@@ -396,6 +429,7 @@ module ty_kvc_lru
 
   assign o_front_valid = front_valid_r;
   assign o_front_slot  = front_slot_r;
+  assign o_front_hot   = front_hot_r;
 
   // Slots free for allocation, for checks against the pin counts
   always_comb begin
@@ -422,6 +456,9 @@ module ty_kvc_lru
     a_unlink_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       unlink_push[i] |-> unlink_room[i]);
+    a_unlink_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      unlink_push_r[i] |-> unlink_queue_ready[i]);
     a_take_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_take_valid[i] && i_take_hit[i] != '0 |-> i_take_hit[i] == slot_vec_t'(1) << i_take_slot[i]);
@@ -451,6 +488,11 @@ module ty_kvc_lru
     pop |-> |(pop_hot & listed_r & linked_r));
   a_front_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front_valid_r[1] |-> front_valid_r[0]);
+  for (genvar f = 0; f < FRONT; f++) begin : g_front_hot_check
+    a_front_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_hot_r[f] == (front_valid_r[f] ? slot_vec_t'(1) << front_slot_r[f] : '0));
+  end
   a_front_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &front_valid_r |-> front_slot_r[0] != front_slot_r[1]);

@@ -80,7 +80,9 @@ module ty_kvc_tags
 
   logic      [FRONT-1:0]            front_valid;
   slot_t     [FRONT-1:0]            front_slot;
-  slot_vec_t [FRONT-1:0]            front_mask;
+  slot_vec_t [FRONT-1:0]            front_hot;
+  slot_vec_t [      1:0]            victim_hot;
+  slot_vec_t [      1:0]            slot_hot;
   logic      [FRONT-1:0]            front_alloc;
   logic      [      1:0][FRONT-1:0] front_fwd;
   logic      [      1:0][      1:0] page_same;
@@ -100,6 +102,7 @@ module ty_kvc_tags
       .o_unlink_room (unlink_room),
       .o_front_valid (front_valid),
       .o_front_slot  (front_slot),
+      .o_front_hot   (front_hot),
       .o_free        (free_slots)
   );
 
@@ -113,9 +116,8 @@ module ty_kvc_tags
       for (int s = 0; s < KVC_SLOTS; s++) begin
         if (l1_hit_r[i][s]) hit_slot[i] = hit_slot[i] | slot_t'(s);
       end
-      for (int f = 0; f < FRONT; f++) begin
-        hit_front[i][f] = front_valid[f] && l1_hit_r[i][front_slot[f]];
-      end
+      // Match the hits against one-hot front entries, which keeps a wide mux off the stall
+      for (int f = 0; f < FRONT; f++) hit_front[i][f] = |(l1_hit_r[i] & front_hot[f]);
     end
   end
 
@@ -126,6 +128,8 @@ module ty_kvc_tags
   assign pick_ok[1] = front_valid[pick[1]];
   assign victim[0] = front_slot[pick[0]];
   assign victim[1] = front_slot[pick[1]];
+  assign victim_hot[0] = front_hot[pick[0]];
+  assign victim_hot[1] = front_hot[pick[1]];
 
   assign stall = !unlink_room
               || (miss[0] && !(pick_ok[0] && i_miss_room[0]))
@@ -134,13 +138,16 @@ module ty_kvc_tags
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      slot[i]  = hit[i] ? hit_slot[i] : victim[i];
+      slot[i] = hit[i] ? hit_slot[i] : victim[i];
+      slot_hot[i] = hit[i] ? l1_hit_r[i] : victim_hot[i];
       alloc[i] = fire && miss[i];
-      take[i]  = fire && lane_valid[i];
+      take[i] = fire && lane_valid[i];
     end
   end
 
-  // Compare the next pair, forwarding the allocations made this cycle
+  // Compare the next pair, forwarding the allocations made this cycle. The next pair is loaded
+  // only when the stage fires or is empty, so each miss is forwarded as if the stage fires, and the
+  // stall stays off the hit vectors.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int k = 0; k < 2; k++) begin
@@ -148,13 +155,10 @@ module ty_kvc_tags
       end
     end
     for (int f = 0; f < FRONT; f++) begin
-      for (int s = 0; s < KVC_SLOTS; s++) begin
-        front_mask[f][s] = front_valid[f] && front_slot[f] == slot_t'(s);
-      end
-      front_alloc[f] = (alloc[0] && pick[0] == 1'(f)) || (alloc[1] && pick[1] == 1'(f));
+      front_alloc[f] = (miss[0] && pick[0] == 1'(f)) || (miss[1] && pick[1] == 1'(f));
       for (int i = 0; i < 2; i++) begin
-        front_fwd[i][f] = (alloc[0] && pick[0] == 1'(f) && page_same[i][0])
-                       || (alloc[1] && pick[1] == 1'(f) && page_same[i][1]);
+        front_fwd[i][f] = (miss[0] && pick[0] == 1'(f) && page_same[i][0])
+                       || (miss[1] && pick[1] == 1'(f) && page_same[i][1]);
       end
     end
     for (int i = 0; i < 2; i++) begin
@@ -164,8 +168,8 @@ module ty_kvc_tags
         evicted   = 1'b0;
         forwarded = 1'b0;
         for (int f = 0; f < FRONT; f++) begin
-          evicted   = evicted || (front_mask[f][s] && front_alloc[f]);
-          forwarded = forwarded || (front_mask[f][s] && front_fwd[i][f]);
+          evicted   = evicted || (front_hot[f][s] && front_alloc[f]);
+          forwarded = forwarded || (front_hot[f][s] && front_fwd[i][f]);
         end
         hit_nxt[i][s] = i_look.pair.valid[i]
                      && ((tag_valid_r[s] && tag_r[s] == i_look.pair.ent[i].page && !evicted)
@@ -195,12 +199,12 @@ module ty_kvc_tags
   always_comb begin
     for (int s = 0; s < KVC_SLOTS; s++) begin
       pin_nxt[s] = pin_r[s]
-                 + PIN_W'(take[0] && slot[0] == slot_t'(s))
-                 + PIN_W'(take[1] && slot[1] == slot_t'(s))
+                 + PIN_W'(take[0] && slot_hot[0][s])
+                 + PIN_W'(take[1] && slot_hot[1][s])
                  - PIN_W'(i_rel_valid[0] && i_rel_slot[0] == slot_t'(s))
                  - PIN_W'(i_rel_valid[1] && i_rel_slot[1] == slot_t'(s));
-      busy_nxt[s] = (alloc[0] && victim[0] == slot_t'(s))
-                 || (alloc[1] && victim[1] == slot_t'(s))
+      busy_nxt[s] = (alloc[0] && victim_hot[0][s])
+                 || (alloc[1] && victim_hot[1][s])
                  || (busy_r[s] && !(i_kv_done_valid && i_kv_done_slot == slot_t'(s)));
     end
   end
@@ -230,10 +234,12 @@ module ty_kvc_tags
       if (i_coord_done_valid) coord_ready_r[i_coord_done_slot] <= 1'b1;
       if (i_kv_done_valid) kv_ready_r[i_kv_done_slot] <= 1'b1;
       for (int i = 0; i < 2; i++) begin
-        if (alloc[i]) begin
-          tag_valid_r[victim[i]]   <= 1'b1;
-          coord_ready_r[victim[i]] <= 1'b0;
-          kv_ready_r[victim[i]]    <= 1'b0;
+        for (int s = 0; s < KVC_SLOTS; s++) begin
+          if (alloc[i] && victim_hot[i][s]) begin
+            tag_valid_r[s]   <= 1'b1;
+            coord_ready_r[s] <= 1'b0;
+            kv_ready_r[s]    <= 1'b0;
+          end
         end
       end
     end
@@ -241,7 +247,9 @@ module ty_kvc_tags
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
-      if (alloc[i]) tag_r[victim[i]] <= l1_r.pair.ent[i].page;
+      for (int s = 0; s < KVC_SLOTS; s++) begin
+        if (alloc[i] && victim_hot[i][s]) tag_r[s] <= l1_r.pair.ent[i].page;
+      end
     end
   end
 
@@ -298,6 +306,11 @@ module ty_kvc_tags
   a_victims_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     &alloc |-> victim[0] != victim[1]);
+  for (genvar i = 0; i < 2; i++) begin : g_hot_check
+    a_slot_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      take[i] |-> slot_hot[i] == slot_vec_t'(1) << slot[i]);
+  end
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) &take |-> slot[0] != slot[1]);
   a_kv_done_busy :
