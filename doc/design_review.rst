@@ -418,6 +418,91 @@ findings were confirmed by synthesis and fixed in the RTL.
        the fetches that depend on it. No test checks the classes directly
 
 
+Next-use key review
+-------------------
+
+A finer replacement key was planned in place of the distance class: the bit
+length of the Morton distance d = c - R with the three bits below its leading
+one, the victim being the listed slot with the largest key. A reviewer who
+had only the requirements and the cache's description worked the key's
+arithmetic at its edges, the sweep against hits and allocations, the hint
+and sweep timing, and the model figures, without the RTL or the model. The
+findings were read against the description and, for DR-43, against the RTL.
+The key was not built, so no finding was checked by synthesis or a test, and
+the timing figures are the reviewer's estimates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-37
+     - Each compare level of the hint and of the sweep's last stage widens
+       from 5 to 8 bits, and four levels then take an estimated 2.7 to
+       3.3 ns against the 2.604 ns period (about 2.2 ns with classes).
+     - Timing failure
+     - Open. Take the first code of each x line at or after R without a
+       compare, because Morton codes rise along x, and reduce the rest and
+       the hint with all-pairs compares and one-hot selects.
+     - Not built. make synth UNIT=ty_kvc would measure it
+   * - DR-38
+     - The upper reference read as (R + 1)[47:13] marks every code of the
+       next 8K block as far, and at R[47:13] all ones the increment wraps,
+       so a code below R matches unless c >= R stays in the near test. The
+       reference had no clear or reset value.
+     - Unclear description
+     - The description now defines it as (R[47:13] + 1) mod 2^35, set to 1
+       by a clear or reset, keeps c >= R in the near test and gives the
+       priority of the override keys.
+     - Not built
+   * - DR-39
+     - The key of a distance below 8 was not defined.
+     - Unclear description
+     - The description now gives key = 8 L + floor(8 d / 2^(L-1)) - 8, and
+       0 for d = 0.
+     - Not built
+   * - DR-40
+     - No sweep stage forced the key of a slot without a valid tag, so after
+       a clear the keys would come from unwritten voxels.
+     - Unclear description
+     - The description now registers the tag's valid bit with the voxel and
+       forces the top key in the key stage.
+     - Not built
+   * - DR-41
+     - The stated cost left out the wider stage registers, a 35-bit
+       incrementer and 27 leading-one encoders, about 1,050 flops in all.
+     - Unclear description
+     - The description now gives the recomputed estimate.
+     - Not built
+   * - DR-42
+     - The model recomputes every key once a group, while the sweep compares
+       keys computed against references up to 134 cycles apart. The
+       expected 1.48 carries the offset measured with classes and has a
+       margin of 0.02 to the target.
+     - Missed target (risk)
+     - Open. The model should replay the one-slot-a-cycle sweep before the
+       projection is used. target_rate_cluster_all stays a listed known
+       failure.
+     - target_rate_cluster_all (make test)
+   * - DR-43
+     - The description said that a hit pins its slot but not that an
+       allocation does. Read literally, a filled page would be appended and
+       reused while its group still reads it.
+     - Unclear description
+     - None needed in the design, where every lookup that a lane takes adds
+       a pin (ty_kvc_tags). The description now says that a hit or an
+       allocation pins its slot.
+     - Cache unit test (kvc) and the lru and kvc_tags proofs (make formal)
+   * - DR-44
+     - The model table did not say which seeds its fetch counts come from.
+     - Unclear description
+     - The description now names the seeds behind each row.
+     - None
+
 Tychy-LHR review
 ----------------
 
