@@ -4,4 +4,5 @@ dv/lhr/tb/tb_lhr_mem.sv
 dv/lhr/tb/tb_lhr_sensor.sv
 dv/lhr/tb/tb_lhr_host.sv
 dv/lhr/tb/tb_lhr_check.sv
+dv/lhr/tb/tb_lhr_cover.sv
 dv/lhr/tb/tb_lhr_top.sv
