@@ -13,6 +13,7 @@ from dv.lhr.model import lhr_model as lm
 
 PROCESS_CYCLES = 4160
 PUBLISH_CYCLES = 256
+CLEAR_CYCLES = 1100
 COUNTERS = ["EVT_TAKEN", "EVT_GATED", "EVT_LOST", "SHOTS", "COLUMNS", "DROPPED", "POINTS",
             "SAT_CHANNELS", "RING_WAIT"]
 REG_CTRL = 0x004
@@ -54,6 +55,8 @@ class Checker:
         self.logged = defaultdict(dict)
         self.counters = defaultdict(dict)
         self.races = defaultdict(list)
+        self.probes = defaultdict(lambda: defaultdict(list))
+        self.meets = defaultdict(list)
         for words in self.lines("regs.txt"):
             run = int(words[1])
             if words[0] == "W":
@@ -66,6 +69,12 @@ class Checker:
                 self.logged[run][words[2]] = int(words[4], 16)
             elif words[0] == "C":
                 self.counters[run][words[3]] = int(words[4])
+            elif words[0] == "Q":
+                self.probes[run][words[2]].append((int(words[3]), int(words[4], 16)))
+            elif words[0] == "M":
+                self.meets[run].append(dict(zip(
+                    ("delay", "target", "hs", "release", "written", "rd_after", "wr_before",
+                     "wr_after"), (int(w) for w in words[2:10]))))
             elif words[0] == "X":
                 self.races[run].append({"tag": words[2], "addr": int(words[3], 16),
                                         "data": int(words[4], 16), "beat": int(words[6]),
@@ -309,6 +318,10 @@ class Checker:
             self.check_find_peaks(run, cfg, beats)
         if checks.get("race"):
             self.check_races(run)
+        if checks.get("meet"):
+            self.check_meet(run)
+        if checks.get("clear_time"):
+            self.check_clear_time(run)
 
     def response_cycles(self, run):
         """Cycle of the OKAY response that covered each record, in ring order."""
@@ -480,6 +493,107 @@ class Checker:
             bad += len(mismatches)
         print(f"check: run {run} find_peaks over {len(columns)} columns, {bad} mismatches",
               flush=True)
+
+    def check_meet(self, run):
+        """RING_RD written in the cycle of a publication: both must take effect."""
+        responses = {int(w[8]): w for w in self.bursts if w[0] == "B" and int(w[1]) == run}
+        probes = self.probes[run]
+
+        # The publication's cycle after the response, from RING_WR read back to back
+        low, high, count = None, None, 0
+        for tag in sorted(t for t in probes if t.startswith("probe_") and "_" not in t[6:]):
+            release = probes[f"{tag}_release"][0][0]
+            burst = responses.get(release)
+            if burst is None or int(burst[5]) != 0:
+                self.error(f"run {run}: {tag}: no OKAY response in cycle {release}")
+                continue
+            records = int(burst[4]) // 2
+            reads = probes[tag]
+            first = reads[0][1]
+            old = [c for c, v in reads if v == first]
+            new = [c for c, v in reads if v != first]
+            if not new or any(v not in (first, (first + records) & MASK32) for _, v in reads):
+                self.error(f"run {run}: {tag}: RING_WR read {[v for _, v in reads]} around a "
+                           f"response of {records} records")
+                continue
+            if max(old) > min(new):
+                self.error(f"run {run}: {tag}: RING_WR moved back")
+                continue
+            low = max(low, max(old) - release) if low is not None else max(old) - release
+            high = min(high, min(new) - 1 - release) if high is not None else \
+                min(new) - 1 - release
+            count += 1
+        if low is None or low > high:
+            self.error(f"run {run}: the probes place the publication nowhere ({low} to {high})")
+            return
+        if low != high:
+            self.error(f"run {run}: {count} probes place the publication {low} to {high} cycles "
+                       f"after the response, not in one cycle")
+            return
+        delay = low
+        print(f"check: run {run}: {count} probes place the publication in the cycle {delay} "
+              f"after the write response's handshake", flush=True)
+
+        # Each write: RING_RD takes the written value and RING_WR moves over the burst
+        met = 0
+        for meet in self.meets[run]:
+            burst = responses.get(meet["release"])
+            if burst is None or int(burst[5]) != 0:
+                self.error(f"run {run}: meet {meet['delay']}: no OKAY response in cycle "
+                           f"{meet['release']}")
+                continue
+            records = int(burst[4]) // 2
+            publication = meet["release"] + delay
+            if meet["hs"] == publication:
+                when = "the same cycle"
+                met += 1
+            else:
+                apart = abs(meet["hs"] - publication)
+                when = f"{apart} cycle{'s' if apart > 1 else ''} " + \
+                    ("after" if meet["hs"] > publication else "before")
+            print(f"check: run {run}: RING_RD write taken in cycle {meet['hs']}, publication of "
+                  f"{records} records in cycle {publication}: {when}", flush=True)
+            if meet["rd_after"] != meet["written"] & MASK32:
+                self.error(f"run {run}: RING_RD reads {meet['rd_after']} after a write of "
+                           f"{meet['written']} in {when} as a publication")
+            if meet["wr_after"] != (meet["wr_before"] + records) & MASK32:
+                self.error(f"run {run}: RING_WR reads {meet['wr_after']} after a publication of "
+                           f"{records} records from {meet['wr_before']} in {when} as a RING_RD "
+                           f"write")
+        if not met:
+            self.error(f"run {run}: no RING_RD write was taken in the cycle of a publication")
+
+    def check_clear_time(self, run):
+        """Clear pass length from its start to the last cycle that reads CLEARING."""
+        probes = self.probes[run]
+        for kind in ("enable", "reset"):
+            tags = sorted(t for t in probes if t.startswith(f"clear_{kind}_")
+                          and not t.endswith("_start"))
+            if not tags:
+                continue
+            low, high = 0, None
+            for tag in tags:
+                start = probes[f"{tag}_start"][0][0]
+                reads = probes[tag]
+                busy = [c for c, v in reads if v & 2]
+                idle = [c for c, v in reads if not v & 2]
+                if not idle or (busy and max(busy) > min(idle)):
+                    seen = [(c - start, (v >> 1) & 1) for c, v in reads][:8]
+                    self.error(f"run {run}: {tag}: CLEARING read {seen}, not set and then clear")
+                    continue
+                low = max(low, max(busy) - start + 1 if busy else 0)
+                high = min(high, min(idle) - start) if high is not None else min(idle) - start
+            if high is None or low > high:
+                self.error(f"run {run}: the clear passes after {kind} disagree ({low} to {high})")
+                continue
+            measured = f"{low} cycles" if low == high else f"{low} to {high} cycles"
+            if high > CLEAR_CYCLES >= low:
+                self.error(f"run {run}: clear pass after {kind} of {measured} cannot be judged "
+                           f"against {CLEAR_CYCLES}")
+            self.target(f"clear pass after {kind}",
+                        f"{measured} from its first cycle to the last that reads CLEARING, over "
+                        f"{len(tags)} passes read back to back", f"at most {CLEAR_CYCLES}",
+                        high <= CLEAR_CYCLES)
 
     def check_races(self, run):
         # Counter latency: the first read distance that sees the four events

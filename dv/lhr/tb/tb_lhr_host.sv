@@ -49,6 +49,7 @@ module tb_lhr_host #(
   localparam logic [ADDR_W-1:0] REG_COUNTERS = 12'h080;
   localparam int unsigned COUNTERS = 9;
   localparam logic [1:0] OKAY = 2'b00;
+  localparam longint unsigned PROBE_WINDOW = 64;
 
   typedef enum int {
     SYNC_NONE = 0,
@@ -69,6 +70,8 @@ module tb_lhr_host #(
   int unsigned     reset_count;
   bit              bus_busy;
   bit              fixed_timing;
+  int unsigned     probes;
+  int unsigned     clears;
 
   // Ring reader
   bit              reader_on;
@@ -191,6 +194,9 @@ module tb_lhr_host #(
       "irq_log":          begin args = 1; first_text = 1; last_text = 1; end
       "race_clear":       args = 1;
       "race_read":        begin args = 3; first_text = 3; last_text = 3; end
+      "pub_probe":        args = 2;
+      "meet":             args = 2;
+      "clear_time":       begin args = 2; first_text = 1; last_text = 1; end
       "end":              args = 0;
       default: return $sformatf("unknown command '%s'", words[0]);
     endcase
@@ -453,6 +459,45 @@ module tb_lhr_host #(
     bus_give(generation);
   endtask
 
+  // Extend a RING_WR read to the free-running index; it never moves back and never passes
+  // the room
+  function automatic longint unsigned ring_wr_read(logic [DATA_W-1:0] wr);
+    longint unsigned wr_full;
+    wr_full = ring_wr_seen + longint'(32'(wr - 32'(ring_wr_seen)));
+    if (32'(wr - 32'(ring_wr_seen)) > 32'h8000_0000) begin
+      fail($sformatf("reader: RING_WR moved back from %0d to %0d", ring_wr_seen, wr));
+    end
+    if (wr_full - ring_rd > (64'd1 << ring_bits)) begin
+      fail($sformatf("reader: RING_WR %0d is more than the ring ahead of RING_RD %0d", wr_full,
+                     ring_rd));
+    end
+    return wr_full;
+  endfunction
+
+  // Take published records from the memory image, in ring order
+  task automatic collect(longint unsigned take, longint unsigned ar_cycle);
+    for (longint unsigned i = 0; i < take; i++) begin
+      longint unsigned slot;
+      word_t low;
+      word_t high;
+      slot = ring_rd & slot_mask();
+      if (!fresh.exists(slot)) begin
+        fail($sformatf("reader: record %0d (slot %0d) published but not written by an OKAY burst",
+                       ring_rd, slot));
+        return;
+      end
+      low = image_read((ring_base >> 3) + 2 * slot);
+      high = image_read((ring_base >> 3) + 2 * slot + 1);
+      if (records_fd != 0) begin
+        $fdisplay(records_fd, "R %0d %0d %0d %0d %016h %016h", run_index, ring_rd, ar_cycle,
+                  fresh[slot], low, high);
+      end
+      fresh.delete(slot);
+      ring_rd++;
+      records_read++;
+    end
+  endtask
+
   // Ring reader: collect published records from the memory image, then give them back
   task automatic reader_poll(int unsigned batch, output bit progress);
     logic [DATA_W-1:0] wr;
@@ -474,15 +519,7 @@ module tb_lhr_host #(
     end
     if (resp != OKAY) fail($sformatf("reader: RING_WR answered %s", resp_name(resp)));
 
-    // Extend the 32-bit index; it never moves back and never passes the room
-    wr_full = ring_wr_seen + longint'(32'(wr - 32'(ring_wr_seen)));
-    if (32'(wr - 32'(ring_wr_seen)) > 32'h8000_0000) begin
-      fail($sformatf("reader: RING_WR moved back from %0d to %0d", ring_wr_seen, wr));
-    end
-    if (wr_full - ring_rd > (64'd1 << ring_bits)) begin
-      fail($sformatf("reader: RING_WR %0d is more than the ring ahead of RING_RD %0d", wr_full,
-                     ring_rd));
-    end
+    wr_full = ring_wr_read(wr);
     if (wr_full != ring_wr_seen) progress = 1'b1;
     ring_wr_seen = wr_full;
     unread_hi = wr_full;
@@ -490,26 +527,7 @@ module tb_lhr_host #(
     // Collect up to a batch of records
     take = wr_full - ring_rd;
     if (take > batch) take = batch;
-    for (longint unsigned i = 0; i < take; i++) begin
-      longint unsigned slot;
-      word_t low;
-      word_t high;
-      slot = ring_rd & slot_mask();
-      if (!fresh.exists(slot)) begin
-        fail($sformatf("reader: record %0d (slot %0d) published but not written by an OKAY burst",
-                       ring_rd, slot));
-        return;
-      end
-      low = image_read((ring_base >> 3) + 2 * slot);
-      high = image_read((ring_base >> 3) + 2 * slot + 1);
-      if (records_fd != 0) begin
-        $fdisplay(records_fd, "R %0d %0d %0d %0d %016h %016h", run_index, ring_rd, ar_cycle,
-                  fresh[slot], low, high);
-      end
-      fresh.delete(slot);
-      ring_rd++;
-      records_read++;
-    end
+    collect(take, ar_cycle);
 
     // Give the slots back
     if (take != 0) begin
@@ -627,6 +645,142 @@ module tb_lhr_host #(
       $fdisplay(regs_fd, "X %0d %s %03h %08h %0d %0d %0d", run_index, tag, addr,
                 is_write ? 32'h2 : data, resp, beat_cycle, hs_cycle);
     end
+  endtask
+
+  // Wait until the memory holds a whole burst whose response is due
+  task automatic wait_held(longint unsigned limit, string where, output bit ok);
+    longint unsigned start;
+    start = cycle;
+    ok = 1'b1;
+    while (!held_ready) begin
+      @(posedge i_clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: no held response in %0d cycles", where, limit));
+        ok = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  function automatic void log_probe(string tag, longint unsigned at, logic [DATA_W-1:0] data);
+    if (regs_fd != 0) $fdisplay(regs_fd, "Q %0d %s %0d %08h", run_index, tag, at, data);
+  endfunction
+
+  // Release one held response a set number of cycles ahead and read RING_WR back to back
+  // until it moves, to place the publication against the response
+  task automatic pub_probe(int unsigned phase, longint unsigned limit, string where);
+    string tag;
+    logic [DATA_W-1:0] first;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    longint unsigned ar_cycle;
+    longint unsigned release_cycle;
+    bit aborted;
+    bit ok;
+    wait_held(limit, where, ok);
+    if (!ok) return;
+    tag = $sformatf("probe_%0d", probes++);
+    bus_take();
+    fixed_timing = 1'b1;
+    lite_read(REG_RING_WR, first, resp, ar_cycle, aborted);
+    log_probe(tag, ar_cycle, first);
+    release_cycle = cycle + 2 + phase;
+    b_release_at = release_cycle;
+    log_probe({tag, "_release"}, release_cycle, '0);
+    data = first;
+    while (!aborted && data == first && cycle < release_cycle + PROBE_WINDOW) begin
+      lite_read(REG_RING_WR, data, resp, ar_cycle, aborted);
+      log_probe(tag, ar_cycle, data);
+    end
+    b_release_at = 0;
+    fixed_timing = 1'b0;
+    bus_give(reset_count);
+    if (!aborted && data == first) begin
+      fail($sformatf("%s: RING_WR still %0d %0d cycles after the response", where, first,
+                     PROBE_WINDOW));
+    end
+  endtask
+
+  // A RING_RD write presented in a set cycle, with one held response released a given
+  // number of cycles before it, then RING_RD and RING_WR read back
+  task automatic meet(int delay, longint unsigned limit, string where);
+    logic [DATA_W-1:0] wr;
+    logic [DATA_W-1:0] rd_after;
+    logic [DATA_W-1:0] wr_after;
+    logic [1:0] resp;
+    logic [1:0] read_resp;
+    longint unsigned ar_cycle;
+    longint unsigned wr_full;
+    longint unsigned target;
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    bit aborted;
+    bit ok;
+    wait_held(limit, where, ok);
+    if (!ok) return;
+    bus_take();
+    fixed_timing = 1'b1;
+
+    // Collect what is published, and leave RING_RD to the write under test
+    lite_read(REG_RING_WR, wr, resp, ar_cycle, aborted);
+    wr_full = ring_wr_read(wr);
+    ring_wr_seen = wr_full;
+    unread_hi = wr_full;
+    collect(wr_full - ring_rd, ar_cycle);
+
+    // Present the write in cycle target and release the response in cycle target - delay
+    target = cycle + 3 + (delay > 0 ? delay : 0);
+    b_release_at = target - delay;
+    while (cycle + 1 < target) @(posedge i_clk);
+    lite_write(REG_RING_RD, DATA_W'(ring_rd), '1, resp, hs_cycle, b_cycle, aborted);
+    if (!aborted && resp != OKAY) fail($sformatf("%s: RING_RD write answered %s", where,
+                                                 resp_name(resp)));
+    if (!aborted) lite_read(REG_RING_RD, rd_after, read_resp, ar_cycle, aborted);
+    if (!aborted) lite_read(REG_RING_WR, wr_after, read_resp, ar_cycle, aborted);
+    if (!aborted && regs_fd != 0) begin
+      $fdisplay(regs_fd, "M %0d %0d %0d %0d %0d %0d %0d %0d %0d", run_index, delay, target,
+                hs_cycle, target - delay, ring_rd, rd_after, wr_full, wr_after);
+    end
+    b_release_at = 0;
+    fixed_timing = 1'b0;
+    bus_give(reset_count);
+  endtask
+
+  // Set ENABLE, or reset, and read STATUS back to back until CLEARING falls
+  task automatic clear_time(bit by_reset, longint unsigned limit, string where);
+    string tag;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    longint unsigned ar_cycle;
+    longint unsigned start;
+    longint unsigned hs_cycle;
+    longint unsigned b_cycle;
+    bit aborted;
+    tag = $sformatf("clear_%s_%0d", by_reset ? "reset" : "enable", clears++);
+    if (by_reset) begin
+      apply_reset(2);
+      start = cycle + 1;
+      bus_take();
+    end else begin
+      bus_take();
+      fixed_timing = 1'b1;
+      lite_write(REG_CTRL, 32'h1, '1, resp, hs_cycle, b_cycle, aborted);
+      if (!aborted && resp != OKAY) fail($sformatf("%s: ENABLE write answered %s", where,
+                                                   resp_name(resp)));
+      start = hs_cycle + 1;
+    end
+    log_probe({tag, "_start"}, start, '0);
+    fixed_timing = 1'b1;
+    data = '1;
+    aborted = 1'b0;
+    while (!aborted && data[1] && cycle < start + limit) begin
+      lite_read(REG_STATUS, data, resp, ar_cycle, aborted);
+      log_probe(tag, ar_cycle, data);
+    end
+    fixed_timing = 1'b0;
+    bus_give(reset_count);
+    if (!aborted && data[1]) fail($sformatf("%s: CLEARING still set %0d cycles after the start",
+                                            where, limit));
   endtask
 
   // Execute the script
@@ -865,6 +1019,14 @@ module tb_lhr_host #(
           race(num(words[1]), 1'b1, REG_CTRL, $sformatf("clear_%0d", num(words[1])));
         end
         "race_read": race(num(words[1]), 1'b0, num(words[2]), words[3]);
+        "pub_probe": pub_probe(num(words[1]), num(words[2]), where);
+        "meet": meet(int'(num(words[1])), num(words[2]), where);
+        "clear_time": begin
+          if (words[1] != "enable" && words[1] != "reset") begin
+            fail($sformatf("%s: clear_time takes enable or reset", where));
+          end
+          clear_time(words[1] == "reset", num(words[2]), where);
+        end
         "end": begin
           log_line($sformatf("HOST script done at cycle %0d", cycle));
           pass();

@@ -135,6 +135,7 @@ module tb_lhr_mem #(
       o_wready <= 1'b0;
       o_bvalid <= 1'b0;
       outstanding = 0;
+      held_ready = 1'b0;
       w_mid_burst = 1'b0;
       aw_waiting = 1'b0;
     end else begin
@@ -219,16 +220,19 @@ module tb_lhr_mem #(
         end
       end
       outstanding = wq.size() + bq.size();
+      held_ready = bq.size() != 0 && bq[0].due <= cycle && !bq[0].hold;
       w_mid_burst = wq.size() != 0 && wq[0].done_beats != 0;
 
       // Ready for the next cycle
       o_awready <= !chance(rng, aw_bp);
       o_wready <= wq.size() != 0 && !chance(rng, w_bp);
 
-      // Responses in order; a held error waits until a later burst is in flight
+      // Responses in order; a held error waits until a later burst is in flight, and while
+      // every response is held the host can release the oldest in a chosen cycle
       if (!o_bvalid || b_hs) begin
         o_bvalid <= 1'b0;
-        if (bq.size() != 0 && bq[0].due <= cycle && !b_hold
+        if (bq.size() != 0 && bq[0].due <= cycle
+            && (!b_hold || (b_release_at != 0 && cycle + 1 == b_release_at))
             && !(bq[0].hold && bq[0].aws_after == 0)) begin
           logic [1:0] resp;
           resp = OKAY;

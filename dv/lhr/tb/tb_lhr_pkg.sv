@@ -40,6 +40,7 @@ package tb_lhr_pkg;
   logic [1:0]      err_resp = 2'b10;
   bit              err_hold;
   bit              b_hold;
+  longint unsigned b_release_at;
   int unsigned     aw_bp;
   int unsigned     w_bp;
   int unsigned     b_lat_min = 1;
@@ -53,6 +54,7 @@ package tb_lhr_pkg;
   bit              error_seen;
   longint unsigned records_before_error;
   bit              w_mid_burst;
+  bit              held_ready;
   bit              enabled_since_reset;
 
   // Sensor state
