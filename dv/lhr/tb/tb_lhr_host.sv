@@ -72,6 +72,8 @@ module tb_lhr_host #(
   bit              fixed_timing;
   int unsigned     probes;
   int unsigned     clears;
+  longint unsigned clear_shortest[2];
+  longint unsigned clear_longest[2];
 
   // Ring reader
   bit              reader_on;
@@ -666,9 +668,9 @@ module tb_lhr_host #(
     if (regs_fd != 0) $fdisplay(regs_fd, "Q %0d %s %0d %08h", run_index, tag, at, data);
   endfunction
 
-  // Release one held response a set number of cycles ahead and read RING_WR back to back
-  // until it moves, to place the publication against the response
-  task automatic pub_probe(int unsigned phase, longint unsigned limit, string where);
+  // Release one held response, read RING_WR in the cycle a given number of cycles after it,
+  // then back to back until it moves, to place the publication against the response
+  task automatic pub_probe(int unsigned offset, longint unsigned limit, string where);
     string tag;
     logic [DATA_W-1:0] first;
     logic [DATA_W-1:0] data;
@@ -684,9 +686,10 @@ module tb_lhr_host #(
     fixed_timing = 1'b1;
     lite_read(REG_RING_WR, first, resp, ar_cycle, aborted);
     log_probe(tag, ar_cycle, first);
-    release_cycle = cycle + 2 + phase;
+    release_cycle = cycle + 3;
     b_release_at = release_cycle;
     log_probe({tag, "_release"}, release_cycle, '0);
+    while (cycle + 1 < release_cycle + offset) @(posedge i_clk);
     data = first;
     while (!aborted && data == first && cycle < release_cycle + PROBE_WINDOW) begin
       lite_read(REG_RING_WR, data, resp, ar_cycle, aborted);
@@ -746,7 +749,8 @@ module tb_lhr_host #(
     bus_give(reset_count);
   endtask
 
-  // Set ENABLE, or reset, and read STATUS back to back until CLEARING falls
+  // Set ENABLE, or reset, and read STATUS back to back until CLEARING falls. Once earlier
+  // passes have bounded the length, the first read goes to the shortest length still open.
   task automatic clear_time(bit by_reset, longint unsigned limit, string where);
     string tag;
     logic [DATA_W-1:0] data;
@@ -755,8 +759,11 @@ module tb_lhr_host #(
     longint unsigned start;
     longint unsigned hs_cycle;
     longint unsigned b_cycle;
+    longint unsigned shortest;
+    longint unsigned longest;
     bit aborted;
-    tag = $sformatf("clear_%s_%0d", by_reset ? "reset" : "enable", clears++);
+    if (by_reset) tag = $sformatf("clear_reset_%0d", clears++);
+    else tag = $sformatf("clear_enable_%0d", clears++);
     if (by_reset) begin
       apply_reset(2);
       start = cycle + 1;
@@ -771,12 +778,21 @@ module tb_lhr_host #(
     end
     log_probe({tag, "_start"}, start, '0);
     fixed_timing = 1'b1;
+    shortest = clear_shortest[by_reset];
+    longest = clear_longest[by_reset];
+    if (longest != 0 && shortest < longest) begin
+      while (cycle + 1 < start + shortest) @(posedge i_clk);
+    end
     data = '1;
     aborted = 1'b0;
     while (!aborted && data[1] && cycle < start + limit) begin
       lite_read(REG_STATUS, data, resp, ar_cycle, aborted);
       log_probe(tag, ar_cycle, data);
+      if (data[1] && ar_cycle - start + 1 > shortest) shortest = ar_cycle - start + 1;
+      if (!data[1] && (longest == 0 || ar_cycle - start < longest)) longest = ar_cycle - start;
     end
+    clear_shortest[by_reset] = shortest;
+    clear_longest[by_reset] = longest;
     fixed_timing = 1'b0;
     bus_give(reset_count);
     if (!aborted && data[1]) fail($sformatf("%s: CLEARING still set %0d cycles after the start",
