@@ -171,7 +171,7 @@ module tb_lhr_cover
   logic [63:0] record_low;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || start) begin
       column_seen <= 1'b0;
     end else begin
       if (o_m_axi_wvalid && i_m_axi_wready && !beat_high) record_low <= o_m_axi_wdata;
@@ -328,13 +328,22 @@ module tb_lhr_cover
   c_stop_in_pass : cover property (stop && pass_open);
   c_stop_in_burst : cover property (stop && burst_open);
 
-  // Resets, judged by the state of the cycle before the reset is sampled
+  // Resets, judged by the state of the cycle before the reset is sampled. The first reset
+  // of a run is left out, because the state before it is random.
+  logic armed = 1'b0;
+  logic ran = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) armed <= 1'b1;
+    if (armed && i_rst_n) ran <= 1'b1;
+  end
+
   c_reset_in_column : cover property (@(posedge i_clk) disable iff (1'b0)
-    $fell(i_rst_n) && column_open && column_events);
+    ran && $fell(i_rst_n) && column_open && column_events);
   c_reset_in_pass : cover property (@(posedge i_clk) disable iff (1'b0)
-    $fell(i_rst_n) && pass_open);
+    ran && $fell(i_rst_n) && pass_open);
   c_reset_in_burst : cover property (@(posedge i_clk) disable iff (1'b0)
-    $fell(i_rst_n) && burst_open);
+    ran && $fell(i_rst_n) && burst_open);
 
 endmodule
 

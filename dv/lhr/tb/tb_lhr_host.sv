@@ -176,6 +176,7 @@ module tb_lhr_host #(
       "reset":            args = 1;
       "reset_beats":      args = 1;
       "reset_mid_burst":  args = 2;
+      "wait_mid_burst":   args = 1;
       "run_begin":        args = 3;
       "sensor":           args = 1;
       "sensor_wait":      args = 1;
@@ -900,6 +901,15 @@ module tb_lhr_host #(
             end
           end
           apply_reset(num(words[2]));
+        end
+        "wait_mid_burst": begin
+          while (!w_mid_burst) begin
+            @(posedge i_clk);
+            if (cycle - start > num(words[1])) begin
+              fail($sformatf("%s: no burst in flight in %0d cycles", where, num(words[1])));
+              break;
+            end
+          end
         end
         "run_begin": begin
           run_index = num(words[1]);
