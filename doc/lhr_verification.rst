@@ -384,7 +384,8 @@ script lines around its runs, and a list of runs. A run takes these keys.
    * - ``checks``
      - ``detection``, ``find_peaks``, ``rate``, ``process``, ``publish``,
        ``min_dropped``, ``drop_reports``, ``drop_before_report``,
-       ``ring_wait``, ``reach_outstanding``, ``irq_status``, ``race``
+       ``ring_wait``, ``reach_outstanding``, ``irq_status``, ``race``,
+       ``meet``, ``clear_time``
    * - ``clear_wait``, ``irq_enable``, ``limit``
      - Start the sensor without waiting for the clear pass, the
        ``IRQ_ENABLE`` value, and the cycle limit of the run's waits
@@ -421,6 +422,19 @@ that follow a reset. The host takes these commands.
    * - ``reset N``, ``reset_beats N``, ``reset_mid_burst LIMIT N``
      - A reset of N cycles, with events on the port through it, or once a
        burst is part written
+   * - ``wait_mid_burst LIMIT``
+     - Waits until the memory has taken part of a burst
+   * - ``pub_probe K LIMIT``
+     - Releases the oldest held response, reads ``RING_WR`` K cycles after
+       its handshake and then back to back until it moves
+   * - ``meet D LIMIT``
+     - Collects the published records, presents the ``RING_RD`` write that
+       gives them back in a set cycle, releases the oldest held response D
+       cycles before that cycle, and reads ``RING_RD`` and ``RING_WR`` back
+   * - ``clear_time enable|reset LIMIT``
+     - Sets ``ENABLE`` or resets the block, then reads ``STATUS`` back to
+       back until ``CLEARING`` falls. Once earlier passes have bounded the
+       length, the first read goes to the shortest length still open
    * - ``sync POINT KIND DATA``
      - A beat on the next access: ``write_taken``, ``bvalid`` or
        ``read_taken``
@@ -626,9 +640,62 @@ Test plan
      - Publication figure, boxes scene in columns of 4,160 cycles, memory
        answering within 64 cycles, a reader polling without pause
      - 33
+   * - ring_meet
+     - A ``RING_RD`` write in the cycle of a publication, and six writes
+       from 1 cycle before to 5 cycles after one: ``RING_RD`` reads the
+       written value and ``RING_WR`` moves over the published burst
+     - 50
+   * - clear_length
+     - Clear pass length after three ``ENABLE`` writes and three resets,
+       against the 1,100-cycle limit, then a run
+     - 51
+   * - stop_mid_burst
+     - ``ENABLE`` cleared while the memory has taken part of a burst, then a
+       fresh start
+     - 52
 
 The scene tests at sigma 0.5, 0.75, 1, 1.5 and 2 bins are the detection
 measurement over the range of widths of LHR-05.
+
+Publication and RING_RD in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives no latency from a write response to the publication,
+so ring_meet finds it at the ports first. While the sensor plays, the reader
+pauses and the memory holds every response. Seven probes then release the
+oldest held response each and read ``RING_WR`` K = 0 to 6 cycles after its
+handshake, and back to back after that. A read that still shows the old
+index puts the publication (the last cycle of the old value) at or after the
+read, and one that shows the new index puts it before. The checker takes the
+intersection of these bounds over all probes and fails unless it is exactly
+one cycle. With the seed of the test list the publication comes 1 cycle
+after the response's handshake.
+
+Seven ``meet`` steps follow, each with a response released D = 0 to 6 cycles
+before the cycle in which the ``RING_RD`` write is presented. The write gives
+back every record published so far, so ``RING_RD`` moves in each step. The
+checker finds the response of each step in the memory's log, places its
+publication with the probes' latency, and compares that cycle with the
+write's handshake cycle from the register log. It fails unless one write was
+taken in the cycle of its publication, and for every step it checks that
+``RING_RD`` reads the written value and ``RING_WR`` reads the old index plus
+the records of the released burst. The rest of the run then checks every
+record against the model, and the memory model refuses a burst onto an
+unread slot, which a lost ``RING_RD`` update would allow.
+
+Clear pass length
+~~~~~~~~~~~~~~~~~
+
+``STATUS.CLEARING`` is seen only through register reads. clear_length sets
+``ENABLE`` (or resets the block) and reads ``STATUS`` back to back, 2 to 4
+cycles apart, until ``CLEARING`` falls. The pass starts in the cycle after
+the write's handshake (the first cycle after reset), and its length runs to
+the last cycle in which a read returns ``CLEARING`` set, so each pass bounds
+the length between the last read that saw the bit and the first that did
+not. Later passes place their first read at the shortest length still open,
+so three passes of each kind pin the length to one cycle. The checker
+intersects the bounds, fails when they cannot be judged against 1,100
+cycles, and prints the figure as a target.
 
 Targets
 -------
@@ -687,6 +754,13 @@ Where the specification leaves a choice, the tests follow these readings.
 - A response of EXOKAY is a bus error, because it is not OKAY.
 - The clear pass has no shortest length, so no test places a COLUMN beat where
   only the clear pass would keep it from opening a column.
+- "It ends within 1,100 cycles" is read as: counted from the first cycle of
+  the pass (the cycle after the write's handshake, or the first cycle after
+  reset) to the last cycle in which ``STATUS.CLEARING`` reads 1, the pass
+  takes at most 1,100 cycles.
+- A publication is the clock edge at which ``RING_WR`` takes its new value,
+  and a ``RING_RD`` write with it in the same cycle is a write whose address
+  and data are both taken in the last cycle that reads the old ``RING_WR``.
 
 Known failures
 --------------
