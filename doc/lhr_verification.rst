@@ -697,6 +697,94 @@ so three passes of each kind pin the length to one cycle. The checker
 intersects the bounds, fails when they cannot be judged against 1,100
 cycles, and prints the figure as a target.
 
+Cover points
+------------
+
+``dv/lhr/tb/tb_lhr_cover.sv`` binds the cover points below into
+``ty_lhr_top``, and ``make coverage`` fails when one of them is never hit.
+Most of them watch the ports. The buffer changes, the drops, the stops and
+the open column and pass use unit signals named in the Tychy-LHR design
+description: ``accum_start``, ``accum_buf``, ``pass_start``, ``pass_buf``,
+``pass_abort``, ``pass_done`` and the ``column``, ``dropped`` and
+``evt_taken`` fields of the ingest unit's ``cnt_evt_t``, and ``start``,
+``stop``, ``enable``, ``cfg`` and ``rd_index`` of the registers. The
+count of peaks in a channel applies the specification's peak rule to the
+candidates (f[b-1], f[b], f[b+1] and the channel's threshold) that the
+strongest-returns stage of each peak lane (``ty_lhr_peak_keep``) takes, and
+counts a candidate once however long it is held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Event
+     - Test
+   * - c_free_to_accum_0, _1
+     - A column opens in a FREE buffer 0 or 1
+     - basic
+   * - c_accum_to_full_0, _1
+     - A COLUMN beat closes the column of buffer 0 or 1
+     - basic
+   * - c_full_to_proc_0, _1
+     - The process pass of buffer 0 or 1 starts
+     - basic
+   * - c_proc_to_free_0, _1
+     - The process pass of buffer 0 or 1 ends
+     - basic
+   * - c_column_dropped, c_drop_run
+     - A column is dropped for want of a FREE buffer, and a drop right after
+       another
+     - short_columns
+   * - c_drop_count_saturated
+     - A column record reports 65,535 columns dropped before it
+     - drop_saturate
+   * - c_more_peaks_than_1 to _4
+     - A channel ends with more peaks than ``NUM_RETURNS`` at 1, 2, 3 and 4
+     - many_peaks
+   * - c_saturated_point, c_saturated_column
+     - A point record with the saturated flag, and a column record with a
+       saturated channel
+     - saturated
+   * - c_peak_bin_first, c_peak_bin_last
+     - A point record at bin 0 and at bin 1,023
+     - edges
+   * - c_cut_at_page
+     - A burst of fewer than eight records, without a column record and with
+       room in the ring, ends at a 4 KiB boundary inside the ring
+     - ring_meet
+   * - c_cut_at_ring_end
+     - The same burst ends at the end of the ring, so the 4 KiB cut and the
+       ring end meet in one burst
+     - ring_edge
+   * - c_ring_wrap
+     - A burst starts at ``RING_BASE`` after one that ended at the ring end
+     - ring_full
+   * - c_error_exokay, c_error_slverr, c_error_decerr
+     - ``STATUS`` reads halted with each response code in ``ERR_RESP``
+     - bus_error_exokay, bus_error_column, bus_error_burst
+   * - c_slverr_config_locked, c_slverr_table_locked
+     - A configuration or channel table write while ``ENABLE`` is set answers
+       SLVERR
+     - config_enabled
+   * - c_slverr_num_returns, c_slverr_ring_size
+     - An illegal ``NUM_RETURNS`` or ``RING_SIZE`` answers SLVERR
+     - regs
+   * - c_slverr_enable_busy
+     - A write that sets ``ENABLE`` while ``BUSY`` reads 1 answers SLVERR
+     - regs, clear_pass
+   * - c_slverr_unmapped_write, c_slverr_unmapped_read
+     - A write and a read outside the register map answer SLVERR
+     - regs
+   * - c_stop_in_column, c_stop_in_pass, c_stop_in_burst
+     - ``ENABLE`` cleared while a column holds events, while a process pass
+       runs, and while the memory has taken part of a burst
+     - stop_mid_column, stop_mid_pass, stop_mid_burst
+   * - c_reset_in_column, c_reset_in_pass, c_reset_in_burst
+     - A reset at the same three points. The reset at the start of every run
+       is left out, because the state before it is random
+     - reset_mid_column, reset_mid_pass, reset_mid_burst
+
 Targets
 -------
 

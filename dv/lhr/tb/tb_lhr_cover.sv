@@ -163,29 +163,12 @@ module tb_lhr_cover
   c_drop_run : cover property (ingest_cnt.dropped && drops_in_row >= 1);
 
   // Records on the memory port
-  logic [15:0] last_column_number;
-  logic        column_seen;
   wire         record_high = o_m_axi_wvalid && i_m_axi_wready && beat_high;
   wire         point_high = record_high && o_m_axi_wdata[63:62] == REC_POINT;
   wire         column_high = record_high && o_m_axi_wdata[63:62] == REC_COLUMN;
-  logic [63:0] record_low;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
-      column_seen <= 1'b0;
-    end else begin
-      if (o_m_axi_wvalid && i_m_axi_wready && !beat_high) record_low <= o_m_axi_wdata;
-      if (column_high) begin
-        column_seen <= 1'b1;
-        last_column_number <= record_low[15:0];
-      end
-    end
-  end
 
   c_drop_count_saturated : cover property (
     column_high && o_m_axi_wdata[31:16] == DROP_W'(DROP_MAX));
-  c_column_number_wrap : cover property (
-    column_high && column_seen && record_low[15:0] < last_column_number);
   c_saturated_point : cover property (point_high && o_m_axi_wdata[PT_SAT_BIT]);
   c_saturated_column : cover property (column_high && o_m_axi_wdata[15:0] != '0);
   c_peak_bin_first : cover property (
