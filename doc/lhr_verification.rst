@@ -294,9 +294,13 @@ You run the suite, a subset or one test with these commands:
    python3 dv/lhr/run_tests.py -k 'scene|target'
    python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
 
-``make test-lhr-top`` runs the first command. The 49 tests took 223 s of wall
-time with ``make test-lhr-top JOBS=2`` on a shared 8-core machine. The longest
-test, ``total_saturate``, takes about 30 s. A line of the test list that
+``make test-lhr-top`` runs the first command. With two jobs on an 8-core
+machine that other work shared, ``time python3 dv/lhr/run_tests.py -j 2``
+took 447 s of wall time and 9.4 minutes of CPU time for the 53 tests, against
+500 s and 6.9 minutes for the 49 tests before ring_meet, clear_length,
+stop_mid_burst, regs_strobes and the cover points were added. The new tests
+took 20, 10, 14 and 14 s of that wall time. The longest test,
+``total_saturate``, takes about 60 s on the shared machine. A line of the test list that
 ends in ``# known: REASON`` is run and reported, but its failure does not
 fail the run. The runner ends with ``N passed, N failed``. ``--x-start``
 starts the design from unknown values instead. Runs of the same test from
