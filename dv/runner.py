@@ -106,8 +106,12 @@ def run_step(command, log_path, timeout, cwd):
     return ""
 
 
-def run_case(test, root, out_dir, case_json, model, sim_command, timeout):
-    """Generate the case with the model package, simulate it and check the results."""
+def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before_sim=None):
+    """Generate the case with the model package, simulate it and check the results.
+
+    before_sim, when given, is called after the case is generated and returns an error text
+    or ''. The coverage run waits there for its testbench build.
+    """
     start = time.monotonic()
     rel_dir = out_dir.relative_to(root)
     case_rel = case_json.relative_to(root)
@@ -132,7 +136,11 @@ def run_case(test, root, out_dir, case_json, model, sim_command, timeout):
 
     # Simulate
     sim_out = out_dir / "sim.out"
-    error = run_step(sim_command, sim_out, timeout, root)
+    if before_sim is not None:
+        error = before_sim()
+        if error:
+            return Outcome(test, False, error, seconds=time.monotonic() - start)
+    error = run_step([str(word) for word in sim_command], sim_out, timeout, root)
     if error:
         return failed(f"simulation: {error}", sim_out)
     verdict = last_line(out_dir / "sim.log")

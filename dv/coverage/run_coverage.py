@@ -20,15 +20,46 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
 from dv import run_tests, runner  # noqa: E402
+from dv.lhr import run_tests as lhr_tests  # noqa: E402
 
 OUT = ROOT / "build" / "coverage"
 OBJ = OUT / "obj"
 SOURCE = OUT / "src"
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
-DESIGN_LIST = ROOT / "rtl" / "ty_pta.f"
 TARGET = 90.0
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+
+
+@dataclass
+class Block:
+    name: str
+    title: str
+    design_list: str
+    exclusion_file: Path
+    counted_dirs: tuple
+    skipped_dirs: tuple = ()
+    runs: list = field(default_factory=list)
+    skipped: list = field(default_factory=list)
+    problems: list = field(default_factory=list)
+    exclusions: list = field(default_factory=list)
+    figures: tuple = ()
+
+    def counts(self, path):
+        """Whether a source file belongs to this block's totals."""
+        return path.startswith(self.counted_dirs) and not path.startswith(self.skipped_dirs)
+
+    @property
+    def out(self):
+        return OUT / self.name
+
+
+# Tychy-PTA counts rtl/common, which it shares with Tychy-LHR, from its own runs alone
+BLOCKS = {
+    "pta": Block("pta", "Tychy-PTA", "rtl/ty_pta.f", ROOT / "dv" / "coverage" / "exclusions.txt",
+                 ("rtl/",), ("rtl/lhr/",)),
+    "lhr": Block("lhr", "Tychy-LHR", "rtl/ty_lhr.f",
+                 ROOT / "dv" / "coverage" / "lhr_exclusions.txt", ("rtl/lhr/",)),
+}
 
 # Build the simulator's testbenches with assertions on. The C++ is compiled at -O1 and
 # split into small functions, because the largest generated file takes minutes at -Os.
@@ -63,6 +94,7 @@ class Build:
 class Run:
     name: str
     kind: str
+    block: str = ""
     known: str = ""
     passed: bool = False
     reason: str = ""
@@ -110,13 +142,28 @@ def run_step(command, log_path, timeout, mode="w", cwd=ROOT):
     return f"exit status {result.returncode}" if result.returncode else ""
 
 
-def load_units():
-    """Take the unit list from the unit runner, so both run the same tests."""
-    path = ROOT / "dv" / "unit" / "run_units.py"
-    spec = importlib.util.spec_from_file_location("run_units", path)
+def load_module(path, name):
+    spec = importlib.util.spec_from_file_location(name, path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
-    return module.UNITS, getattr(module, "KNOWN", {})
+    return module
+
+
+def load_units():
+    """Take the unit list from the unit runner, so both run the same tests."""
+    module = load_module(ROOT / "dv" / "unit" / "run_units.py", "run_units")
+    return module, module.UNITS, getattr(module, "KNOWN", {})
+
+
+def load_lhr_units():
+    """Take the Tychy-LHR unit tests from their runners, and the verdict from theirs."""
+    units = []
+    checker = None
+    for path in sorted((ROOT / "dv" / "lhr" / "unit").glob("*/run_*.py")):
+        module = load_module(path, f"lhr_{path.stem}")
+        units += module.UNITS
+        checker = sys.modules["unit_runner"].check_log
+    return units, checker
 
 
 def relocate(words):
@@ -164,69 +211,32 @@ def sim_command(build, seed, data, extra):
             "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}", *extra]
 
 
-# Top-level test: generate, simulate, check
+# Top-level test: generate, simulate, check, by the block's own runner steps
 
-def run_top(test, build, timeout):
-    start = time.monotonic()
-    out_dir = OUT / "tests" / test.name
+def run_top(block, test, build, suite, timeout):
+    folder, cases, model = suite
+    out_dir = OUT / folder / test.name
     rel_dir = out_dir.relative_to(ROOT)
-    case_rel = (run_tests.CASES / f"{test.case}.json").relative_to(ROOT)
     data = out_dir / "coverage.dat"
-    run = Run(test.name, "top", known=test.known, data=data, log=out_dir / "sim.out")
-
-    def done(reason=""):
-        run.passed = not reason
-        run.reason = reason
-        run.seconds = time.monotonic() - start
-        return run
-
-    shutil.rmtree(out_dir, ignore_errors=True)
-    out_dir.mkdir(parents=True)
-    if not (ROOT / case_rel).is_file():
-        return done(f"missing case file {case_rel}")
-
-    # Generate the case while the testbench builds
-    error = run_step([sys.executable, "-m", "dv.model.gen_case", case_rel,
-                      "--seed", test.seed, "--out", rel_dir], out_dir / "gen.log", timeout)
-    if error:
-        return done(f"case generation: {error}")
-
-    # Simulate
-    error = wait_build(build)
-    if error:
-        return done(error)
     command = sim_command(build, test.seed, data.relative_to(ROOT),
                           [f"+dir={rel_dir}", *test.plusargs])
-    error = run_step(command, out_dir / "sim.out", timeout)
-    if error:
-        return done(f"simulation: {error}")
-    verdict = runner.last_line(out_dir / "sim.log")
-    if verdict != "SIM PASS":
-        return done(f"simulation: sim.log ends '{verdict or 'empty'}'")
-
-    # Check against the model
-    run.log = out_dir / "check.log"
-    error = run_step([sys.executable, "-m", "dv.model.check_case", case_rel, "--dir", rel_dir],
-                     out_dir / "check.log", timeout)
-    if error:
-        return done(f"check: {error}")
-    lines = (out_dir / "check.log").read_text(errors="replace").splitlines()
-    if not any(line.strip() == "CHECK PASS" for line in lines):
-        return done("check: no CHECK PASS line")
-    return done()
+    outcome = runner.run_case(test, ROOT, out_dir, cases / f"{test.case}.json", model, command,
+                              timeout, before_sim=lambda: wait_build(build))
+    return Run(test.name, "top", block, known=test.known, passed=outcome.passed,
+               reason=outcome.reason, data=data, seconds=outcome.seconds,
+               log=out_dir / "check.log")
 
 
-# Unit test: optional set-up step, then the testbench
+# Unit test: optional set-up step, then the testbench, judged by its runner's own check
 
-def run_unit(unit, build, known, timeout):
-    name, _, _, seed, plusargs, pre = unit
+def run_unit(block, name, seed, plusargs, pre, build, known, check, folder, timeout):
     start = time.monotonic()
-    out_dir = OUT / "unit" / name
+    out_dir = OUT / folder / name
     shutil.rmtree(out_dir, ignore_errors=True)
     out_dir.mkdir(parents=True)
     data = out_dir / "coverage.dat"
     log = out_dir / "sim.log"
-    run = Run(name, "unit", known=known, data=data, log=log)
+    run = Run(name, "unit", block, known=known, data=data, log=log)
 
     def done(reason=""):
         run.passed = not reason
@@ -243,14 +253,9 @@ def run_unit(unit, build, known, timeout):
         return done(error)
     error = run_step(sim_command(build, seed, data.relative_to(ROOT), relocate(plusargs)),
                      log, timeout)
-    text = log.read_text(errors="replace")
     if error:
         return done(f"simulation: {error}")
-    if re.search(r"\bPASS(ED)?\b", text) is None:
-        return done("simulation: no PASS line")
-    if re.search(r"\bFAIL\b", text) is not None:
-        return done("simulation: FAIL line")
-    return done()
+    return done(check(log.read_text(errors="replace")))
 
 
 # Exclusions: PATTERN | LINE REGEX or * | reason
@@ -345,18 +350,20 @@ def parse_points(path):
     return branches, covers
 
 
-def design_files():
-    """Source files of the shipped design, from its file list."""
+def design_files(block):
+    """Source files of the block's shipped design, from its file list."""
     files = []
-    for raw in (SOURCE / DESIGN_LIST.relative_to(ROOT)).read_text().splitlines():
+    for raw in (SOURCE / block.design_list).read_text().splitlines():
         text = raw.strip()
         if text and not text.startswith(("#", "//", "+", "-")):
             files.append(text)
     return files
 
 
-def tally(info_lines, branches, exclusions):
-    rtl = set(design_files())
+def tally(block, info_lines, branches):
+    """Line and branch figures of every file the block counts, and of the shared ones."""
+    listed = design_files(block)
+    rtl = {f for f in listed if f.startswith("rtl/")}
     rtl |= {f for f in info_lines if f.startswith("rtl/")}
     rtl |= {key[0] for key in branches if key[0].startswith("rtl/")}
     sources = {}
@@ -366,26 +373,36 @@ def tally(info_lines, branches, exclusions):
         except OSError:
             sources[path] = []
     files = {}
+    shared = {}
+    exclusions = block.exclusions
     for path in sorted(rtl):
+        if not block.counts(path):
+            if path in listed and not path.startswith("rtl/common/models/"):
+                shared[path] = Tally()
+            continue
         if any(e.regex is None and fnmatch.fnmatch(path, e.path) for e in exclusions):
             excluded(exclusions, path, 0, sources)
             continue
         files[path] = Tally()
+
+    # Count lines, then branches, of counted files against the exclusions
     for path, counts in info_lines.items():
-        if path not in files:
+        counted = path in files
+        entry = files.get(path) or shared.get(path)
+        if entry is None:
             continue
         for line, count in sorted(counts.items()):
-            if excluded(exclusions, path, line, sources):
+            if counted and excluded(exclusions, path, line, sources):
                 continue
-            entry = files[path]
             entry.lines += 1
             entry.lines_hit += count > 0
             if not count:
                 entry.missed_lines.append(line)
     for (path, line, column, kind), count in sorted(branches.items()):
-        if path not in files or excluded(exclusions, path, line, sources):
+        counted = path in files
+        entry = files.get(path) or shared.get(path)
+        if entry is None or (counted and excluded(exclusions, path, line, sources)):
             continue
-        entry = files[path]
         entry.branches += 1
         entry.branches_hit += count > 0
         if not count:
@@ -394,11 +411,15 @@ def tally(info_lines, branches, exclusions):
     # A module that no run elaborated has no points at all
     unmeasured = [path for path, entry in files.items() if not entry.lines
                   and any(PROCEDURAL_RE.match(text) for text in sources[path])]
-    return files, unmeasured
+    return files, shared, unmeasured
 
 
 def unit_of(path):
+    """The unit of a source file: its folder, or for Tychy-LHR the word after ty_lhr_."""
     parts = Path(path).parts
+    if len(parts) > 2 and parts[1] == "lhr":
+        words = Path(path).stem.split("_")
+        return words[2] if len(words) > 2 else "lhr"
     return parts[1] if len(parts) > 2 else "top"
 
 
@@ -413,35 +434,46 @@ def spans(numbers):
     return [f"{a}" if a == b else f"{a}-{b}" for a, b in out]
 
 
-def write_report(files, runs, skipped, exclusions, stamp, cover_text, seconds, problems):
-    lines = []
-    row = "{:<36} {:>7} {:>7} {:>7}   {:>7} {:>7} {:>7}"
-    lines.append(stamp)
-    lines.append("")
-    lines.append(row.format("file", "lines", "hit", "%", "branch", "hit", "%"))
+ROW = "{:<36} {:>7} {:>7} {:>7}   {:>7} {:>7} {:>7}"
+
+
+def figure_row(name, entry):
+    return ROW.format(name, entry.lines, entry.lines_hit, shown(entry.lines_hit, entry.lines),
+                      entry.branches, entry.branches_hit,
+                      shown(entry.branches_hit, entry.branches))
+
+
+def write_report(block, files, shared, stamp, cover_text, seconds):
+    """Write the block's report, gaps and summary; return its line and branch figures."""
+    lines = [f"{block.title}: {stamp}", ""]
+    lines.append(ROW.format("file", "lines", "hit", "%", "branch", "hit", "%"))
     units = {}
     total = Tally()
     for path, entry in files.items():
-        lines.append(row.format(path, entry.lines, entry.lines_hit,
-                                shown(entry.lines_hit, entry.lines),
-                                entry.branches, entry.branches_hit,
-                                shown(entry.branches_hit, entry.branches)))
+        lines.append(figure_row(path, entry))
         units.setdefault(unit_of(path), Tally()).add(entry)
         total.add(entry)
     lines.append("")
-    lines.append(row.format("unit", "lines", "hit", "%", "branch", "hit", "%"))
+    lines.append(ROW.format("unit", "lines", "hit", "%", "branch", "hit", "%"))
     for name, entry in sorted(units.items()):
-        lines.append(row.format(name, entry.lines, entry.lines_hit,
-                                shown(entry.lines_hit, entry.lines),
-                                entry.branches, entry.branches_hit,
-                                shown(entry.branches_hit, entry.branches)))
+        lines.append(figure_row(name, entry))
     line_pct = percent(total.lines_hit, total.lines)
     branch_pct = percent(total.branches_hit, total.branches)
-    lines.append(row.format("total", total.lines, total.lines_hit, f"{line_pct:.1f}",
+    lines.append(ROW.format("total", total.lines, total.lines_hit, f"{line_pct:.1f}",
                             total.branches, total.branches_hit, f"{branch_pct:.1f}"))
+    lines.append("")
+    below = [path for path, entry in files.items()
+             if percent(entry.lines_hit, entry.lines) < TARGET
+             or percent(entry.branches_hit, entry.branches) < TARGET]
+    lines.append("files below the target: " + (" ".join(below) if below else "none"))
+    if shared:
+        lines.append("shared files, counted in Tychy-PTA, as this block's runs reach them:")
+        for path, entry in shared.items():
+            lines.append(figure_row("  " + path, entry))
     lines.append("")
 
     # List runs and exclusions
+    runs = block.runs
     merged = [r for r in runs if r.passed]
     lines.append(f"merged: {len(merged)} passing runs of {len(runs)} "
                  f"({sum(r.kind == 'top' for r in merged)} top-level, "
@@ -450,21 +482,21 @@ def write_report(files, runs, skipped, exclusions, stamp, cover_text, seconds, p
         if not run.passed:
             label = "known failure, not merged" if run.known else "FAILED, not merged"
             lines.append(f"  {run.name}: {label}: {run.reason}")
-    for name, reason in skipped:
+    for name, reason in block.skipped:
         lines.append(f"  {name}: not run: {reason}")
-    lines.append("exclusions:")
-    for entry in exclusions:
+    lines.append(f"exclusions ({block.exclusion_file.relative_to(ROOT)}):")
+    for entry in block.exclusions:
         pattern = entry.regex.pattern if entry.regex else "*"
         unit = "files" if entry.regex is None else "points"
         lines.append(f"  {entry.path} | {pattern}: {entry.used} {unit} ({entry.reason})")
     lines.append(cover_text)
     lines.append(f"run time {seconds / 60:.1f} min")
-    for problem in problems:
+    for problem in block.problems:
         lines.append(f"ERROR {problem}")
     verdict = "met" if line_pct >= TARGET and branch_pct >= TARGET else "MISSED"
     lines.append(f"target {TARGET:.0f} % of lines and branches: {verdict} "
                  f"(lines {line_pct:.1f} %, branches {branch_pct:.1f} %)")
-    (OUT / "report.txt").write_text("\n".join(lines) + "\n")
+    (block.out / "report.txt").write_text("\n".join(lines) + "\n")
 
     # Write the uncovered points of every file
     gaps = []
@@ -479,19 +511,165 @@ def write_report(files, runs, skipped, exclusions, stamp, cover_text, seconds, p
         if entry.missed_branches:
             gaps.append("  branches " + " ".join(f"{line}:{kind}"
                                                   for line, kind in entry.missed_branches))
-    (OUT / "gaps.txt").write_text("\n".join(gaps) + "\n")
+    (block.out / "gaps.txt").write_text("\n".join(gaps) + "\n")
 
     summary = {
+        "block": block.title,
         "lines": [total.lines_hit, total.lines],
         "branches": [total.branches_hit, total.branches],
         "units": {name: {"lines": [e.lines_hit, e.lines], "branches": [e.branches_hit, e.branches]}
                   for name, e in units.items()},
         "files": {path: {"lines": [e.lines_hit, e.lines], "branches": [e.branches_hit, e.branches]}
                   for path, e in files.items()},
+        "below_target": below,
     }
-    (OUT / "summary.json").write_text(json.dumps(summary, indent=1) + "\n")
+    (block.out / "summary.json").write_text(json.dumps(summary, indent=1) + "\n")
     print("\n".join(lines), flush=True)
     return line_pct, branch_pct
+
+
+def gather(blocks, patterns, timeout):
+    """List the builds and the runs of the selected blocks, each run as a callable."""
+    selected = lambda name: not patterns or any(re.search(p, name) for p in patterns)
+    builds = {}
+    jobs = []
+
+    def build_for(key, filelist, top, params=()):
+        return builds.setdefault(key, Build(key, filelist, top, params))
+
+    if "pta" in blocks:
+        block = blocks["pta"]
+        tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
+        block.problems += errors
+        suite = ("tests", run_tests.CASES, "dv.model")
+        for test in tests:
+            if not selected(test.name):
+                continue
+            params = tuple(sorted(test.params))
+            key = "tb_top" + "".join(f"_{p.replace('=', '')}" for p in params)
+            build = build_for(key, run_tests.FILELIST, "tb_top", params)
+            jobs.append((block, test.name, lambda t=test, b=build:
+                         run_top("pta", t, b, suite, timeout)))
+        module, units, known = load_units()
+
+        def check(text):
+            return "" if module.log_passes(text) else "simulation: no PASS line, or a FAIL line"
+
+        for name, flist, top, seed, plusargs, pre in units:
+            if not selected(name):
+                continue
+            if flist is None:
+                block.skipped.append((name, "runs copies of the RTL with deliberate test bugs, "
+                                      "whose coverage is not that of the RTL"))
+                continue
+            build = build_for(top, flist, top)
+            jobs.append((block, name, lambda n=name, s=seed, a=plusargs, p=pre, b=build:
+                         run_unit("pta", n, s, a, p, b, known.get(n, ""), check, "unit",
+                                  timeout)))
+
+    if "lhr" in blocks:
+        block = blocks["lhr"]
+        tests, errors = lhr_tests.parse_list(lhr_tests.TEST_LIST)
+        block.problems += errors
+        suite = ("lhr_tests", lhr_tests.CASES, "dv.lhr")
+        build = build_for(lhr_tests.TB_TOP, lhr_tests.FILELIST, lhr_tests.TB_TOP)
+        for test in tests:
+            if selected(test.name):
+                jobs.append((block, test.name, lambda t=test, b=build:
+                             run_top("lhr", t, b, suite, timeout)))
+        units, checker = load_lhr_units()
+        if not units:
+            block.problems.append("no Tychy-LHR unit tests found in dv/lhr/unit")
+        for unit in units:
+            if not selected(unit.name):
+                continue
+            build = build_for(unit.top, unit.file_list, unit.top)
+            jobs.append((block, unit.name, lambda u=unit, b=build:
+                         run_unit("lhr", u.name, u.seed, u.plusargs, None, b, u.known,
+                                  lambda text, u=u: checker(u, text), "lhr_unit",
+                                  timeout)))
+    return builds, jobs
+
+
+def merge(block, timeout):
+    """Merge the block's passing runs; return the merged data and lcov files, or None."""
+    out = block.out
+    for run in block.runs:
+        if not run.passed and not run.known:
+            block.problems.append(f"{run.kind} run {run.name} failed: {run.reason}")
+        if run.passed and not run.data.is_file():
+            block.problems.append(f"{run.name} passed but wrote no coverage data")
+    data = [r.data for r in block.runs if r.passed and r.data.is_file()]
+    merged = out / "merged.dat"
+    info = out / "coverage.info"
+    log = out / "merge.log"
+    for stale in (merged, info):
+        stale.unlink(missing_ok=True)
+    if not data:
+        block.problems.append("no coverage data to merge")
+        return None
+    error = run_step([VERILATOR_COVERAGE, "--write", merged.relative_to(ROOT),
+                      *[d.relative_to(ROOT) for d in data]], log, timeout)
+    if not error:
+        error = run_step([VERILATOR_COVERAGE, "--write-info", info.relative_to(ROOT),
+                          merged.relative_to(ROOT)], log, timeout, mode="a")
+    if not error:
+        shutil.rmtree(out / "annotated", ignore_errors=True)
+        error = run_step([VERILATOR_COVERAGE, "--annotate", out / "annotated",
+                          "--annotate-min", "1", merged], log, timeout, mode="a", cwd=SOURCE)
+    if error or not info.is_file():
+        block.problems.append(f"merge failed: {error or 'no lcov file'}, "
+                              f"see {log.relative_to(ROOT)}")
+        return None
+    return merged, info
+
+
+def judge(block, stamp, timeout, seconds):
+    """Merge, count and report one block; return True when it meets every target."""
+    block.out.mkdir(parents=True, exist_ok=True)
+    print(f"\n{block.title}", flush=True)
+    result = merge(block, timeout)
+    if result is None:
+        print("\n".join(f"ERROR {p}" for p in block.problems))
+        print(f"coverage {block.name}: FAIL")
+        return False
+    merged, info = result
+
+    # Count lines and branches per file, unit and in total
+    try:
+        branches, covers = parse_points(merged)
+        files, shared, unmeasured = tally(block, parse_info(info), branches)
+    except (ValueError, KeyError) as error:
+        block.problems.append(f"coverage data not understood: {error!r}")
+        print("\n".join(f"ERROR {p}" for p in block.problems))
+        print(f"coverage {block.name}: FAIL")
+        return False
+    for path in unmeasured:
+        block.problems.append(f"{path} holds a module that no merged run measured")
+    for entry in block.exclusions:
+        if not entry.used:
+            block.problems.append(f"exclusion on line {entry.line_no} of "
+                                  f"{block.exclusion_file.name} matches nothing")
+
+    # Require every cover point of the test plan to be hit
+    missed_covers = [f"{f}:{line} {name}".rstrip() for (f, line, _, name), count
+                     in sorted(covers.items()) if not count]
+    cover_text = f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit"
+    if not covers:
+        block.problems.append("no cover points found in the testbench or the RTL, so the "
+                              "test plan's cover points are unmeasured")
+    for missed in missed_covers:
+        block.problems.append(f"cover point never hit: {missed}")
+    line_pct, branch_pct = write_report(block, files, shared, stamp, cover_text, seconds)
+    block.figures = (line_pct, branch_pct, len(covers) - len(missed_covers), len(covers))
+    if block.problems:
+        print(f"coverage {block.name}: FAIL")
+        return False
+    if line_pct < TARGET or branch_pct < TARGET:
+        print(f"coverage {block.name}: FAIL, target of {TARGET:.0f} % missed")
+        return False
+    print(f"coverage {block.name}: PASS")
+    return True
 
 
 def main():
@@ -500,11 +678,15 @@ def main():
                         help="runs in parallel")
     parser.add_argument("-k", dest="patterns", action="append", default=[],
                         help="run only tests and units whose name matches")
+    parser.add_argument("--block", choices=("pta", "lhr", "all"), default="all",
+                        help="block to measure (default both)")
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of each step in seconds")
     args = parser.parse_args()
+    timeout = args.timeout
     start = time.monotonic()
-    problems = []
+    names = ("pta", "lhr") if args.block == "all" else (args.block,)
+    blocks = {name: BLOCKS[name] for name in names}
 
     # Record what was built
     now = datetime.datetime.now(datetime.timezone.utc).strftime("%Y-%m-%d %H:%M UTC")
@@ -513,14 +695,15 @@ def main():
     changed = subprocess.run(["git", "status", "--porcelain", "--", "rtl"], cwd=ROOT, text=True,
                              capture_output=True).stdout.split("\n")
     changed = sorted(line[3:] for line in changed if line.strip())
-    stamp = f"Coverage of the RTL at commit {head}, built {now}"
+    stamp = f"coverage of the RTL at commit {head}, built {now}"
     if changed:
         stamp += "\nwith uncommitted RTL changes in: " + " ".join(changed)
     if args.patterns:
         stamp += "\npartial run, only names matching: " + " ".join(args.patterns)
 
-    exclusions, errors = load_exclusions(EXCLUSIONS)
-    problems += errors
+    for block in blocks.values():
+        block.exclusions, errors = load_exclusions(block.exclusion_file)
+        block.problems += errors
     OUT.mkdir(parents=True, exist_ok=True)
     OBJ.mkdir(parents=True, exist_ok=True)
 
@@ -531,125 +714,53 @@ def main():
                         ignore=shutil.ignore_patterns("__pycache__"))
     print(f"copied rtl/ and dv/ into {SOURCE.relative_to(ROOT)} at {now}", flush=True)
 
-    # Gather top-level tests and unit tests
-    tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
-    problems += errors
-    units, known_units = load_units()
-    selected = lambda name: not args.patterns or any(re.search(p, name) for p in args.patterns)
-    tests = [t for t in tests if selected(t.name)]
-    skipped = [(u[0], "runs copies of the RTL with deliberate test bugs, whose coverage "
-                "is not that of the RTL") for u in units if u[1] is None and selected(u[0])]
-    units = [u for u in units if u[1] is not None and selected(u[0])]
-
-    # Start every build
-    builds = {}
-    for test in tests:
-        params = tuple(sorted(test.params))
-        key = "tb_top" + "".join(f"_{p.replace('=', '')}" for p in params)
-        builds.setdefault(key, Build(key, run_tests.FILELIST, "tb_top", params))
-    for unit in units:
-        key = f"{unit[2]}"
-        builds.setdefault(key, Build(key, unit[1], unit[2], ()))
-    print(f"building {len(builds)} testbenches, running {len(tests)} top-level tests and "
-          f"{len(units)} unit tests, {args.jobs} at a time", flush=True)
+    # Gather the tests of each block and start every build
+    builds, jobs = gather(blocks, args.patterns, args.timeout)
+    print(f"building {len(builds)} testbenches, running {len(jobs)} tests of "
+          f"{', '.join(b.title for b in blocks.values())}, {args.jobs} at a time", flush=True)
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     for build in builds.values():
-        jobs = args.jobs if build.top == "tb_top" else 2
-        build.future = build_pool.submit(build_one, build, jobs, args.timeout)
+        jobs_of_build = args.jobs if build.top in ("tb_top", "tb_lhr_top") else 2
+        build.future = build_pool.submit(build_one, build, jobs_of_build, args.timeout)
 
     # Run each test once its testbench is built
-    runs = []
-    futures = {}
-    for test in tests:
-        key = "tb_top" + "".join(f"_{p.replace('=', '')}" for p in sorted(test.params))
-        futures[run_pool.submit(run_top, test, builds[key], args.timeout)] = test.name
-    for unit in units:
-        futures[run_pool.submit(run_unit, unit, builds[unit[2]], known_units.get(unit[0], ""),
-                                args.timeout)] = unit[0]
+    futures = {run_pool.submit(job): (block, name) for block, name, job in jobs}
     for future in concurrent.futures.as_completed(futures):
+        block, name = futures[future]
         try:
             run = future.result()
         except Exception as error:  # a crash of the runner is a failed run
-            run = Run(futures[future], "?", reason=f"runner error: {error!r}")
-        runs.append(run)
+            run = Run(name, "?", block.name, reason=f"runner error: {error!r}")
+        block.runs.append(run)
         if run.passed:
             label = "KNOWN-PASS" if run.known else "PASS"
         else:
             label = "KNOWN-FAIL" if run.known else "FAIL"
-        print(f"{label} {run.kind} {run.name} ({run.seconds:.0f} s)"
+        print(f"{label} {run.block} {run.kind} {run.name} ({run.seconds:.0f} s)"
               f"{': ' + run.reason if run.reason else ''}", flush=True)
     build_pool.shutdown()
     run_pool.shutdown()
-    runs.sort(key=lambda r: (r.kind, r.name))
 
-    for run in runs:
-        if not run.passed and not run.known:
-            problems.append(f"{run.kind} run {run.name} failed: {run.reason}")
-        if run.passed and not run.data.is_file():
-            problems.append(f"{run.name} passed but wrote no coverage data")
+    # Merge, count and report each block
+    verdicts = {}
+    for block in blocks.values():
+        block.runs.sort(key=lambda r: (r.kind, r.name))
+        verdicts[block.name] = judge(block, stamp, args.timeout, time.monotonic() - start)
 
-    # Merge the data of passing runs
-    data = [r.data for r in runs if r.passed and r.data.is_file()]
-    merged = OUT / "merged.dat"
-    info = OUT / "coverage.info"
-    for stale in (merged, info):
-        stale.unlink(missing_ok=True)
-    if not data:
-        problems.append("no coverage data to merge")
-        print("\n".join(f"ERROR {p}" for p in problems))
-        print("coverage: FAIL")
-        return 1
-    error = run_step([VERILATOR_COVERAGE, "--write", merged.relative_to(ROOT),
-                      *[d.relative_to(ROOT) for d in data]], OUT / "merge.log", args.timeout)
-    if not error:
-        error = run_step([VERILATOR_COVERAGE, "--write-info", info.relative_to(ROOT),
-                          merged.relative_to(ROOT)], OUT / "merge.log", args.timeout, mode="a")
-    if not error:
-        shutil.rmtree(OUT / "annotated", ignore_errors=True)
-        error = run_step([VERILATOR_COVERAGE, "--annotate", OUT / "annotated",
-                          "--annotate-min", "1", merged], OUT / "merge.log",
-                         args.timeout, mode="a", cwd=SOURCE)
-    if error or not info.is_file():
-        problems.append(f"merge failed: {error or 'no lcov file'}, see build/coverage/merge.log")
-        print("\n".join(f"ERROR {p}" for p in problems))
-        print("coverage: FAIL")
-        return 1
-
-    # Count lines and branches per file, unit and in total
-    try:
-        branches, covers = parse_points(merged)
-        files, unmeasured = tally(parse_info(info), branches, exclusions)
-    except (ValueError, KeyError) as error:
-        problems.append(f"coverage data not understood: {error!r}")
-        print("\n".join(f"ERROR {p}" for p in problems))
-        print("coverage: FAIL")
-        return 1
-    for path in unmeasured:
-        problems.append(f"{path} holds a module that no merged run measured")
-    for entry in exclusions:
-        if not entry.used:
-            problems.append(f"exclusion on line {entry.line_no} of {EXCLUSIONS.name} "
-                            f"matches nothing")
-    # Require every cover point of the test plan to be hit
-    missed_covers = [f"{f}:{line} {name}".rstrip() for (f, line, _, name), count
-                     in sorted(covers.items()) if not count]
-    cover_text = f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit"
-    if not covers:
-        problems.append("no cover points found in the testbench or the RTL, so the test plan's "
-                        "cover points are unmeasured")
-    for missed in missed_covers:
-        problems.append(f"cover point never hit: {missed}")
-    line_pct, branch_pct = write_report(files, runs, skipped, exclusions, stamp, cover_text,
-                                        time.monotonic() - start, problems)
-    if problems:
-        print("coverage: FAIL")
-        return 1
-    if line_pct < TARGET or branch_pct < TARGET:
-        print(f"coverage: FAIL, target of {TARGET:.0f} % missed")
-        return 1
-    print("coverage: PASS")
-    return 0
+    # Print the figures of both blocks, last the line that CI reads
+    print("")
+    for block in blocks.values():
+        figures = block.figures
+        if figures:
+            print(f"{block.title}: lines {figures[0]:.1f} %, branches {figures[1]:.1f} %, "
+                  f"cover points {figures[2]} of {figures[3]} hit, "
+                  f"{'PASS' if verdicts[block.name] else 'FAIL'}")
+        else:
+            print(f"{block.title}: not measured, FAIL")
+    print(f"wall time {(time.monotonic() - start) / 60:.1f} min")
+    print("coverage: PASS" if all(verdicts.values()) else "coverage: FAIL")
+    return 0 if all(verdicts.values()) else 1
 
 
 if __name__ == "__main__":

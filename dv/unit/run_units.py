@@ -63,6 +63,11 @@ random_start = True
 KNOWN = {}
 
 
+def log_passes(text):
+    """The verdict of a unit testbench's log: a PASS line and no FAIL line."""
+    return re.search(r"\bPASS(ED)?\b", text) is not None and re.search(r"\bFAIL\b", text) is None
+
+
 def run_unit(unit, timeout):
     name, flist, top, seed, plusargs, pre = unit
     log_dir = ROOT / "build" / "unit" / name
@@ -91,8 +96,7 @@ def run_unit(unit, timeout):
         except subprocess.TimeoutExpired:
             return name, False, "wall-clock time-out", time.time() - start
     text = log_path.read_text(errors="replace")
-    passed = step.returncode == 0 and re.search(r"\bPASS(ED)?\b", text) is not None \
-        and re.search(r"\bFAIL\b", text) is None
+    passed = step.returncode == 0 and log_passes(text)
     reason = "" if passed else f"exit {step.returncode}, see {log_path.relative_to(ROOT)}"
     return name, passed, reason, time.time() - start
 

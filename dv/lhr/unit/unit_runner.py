@@ -27,6 +27,15 @@ class Unit:
     known: str = ""
 
 
+def check_log(unit, text):
+    """The testbench's verdict in its log: an error text, or '' when it passed."""
+    if re.search(r"\bFAIL", text):
+        return "simulation: the log has a FAIL line"
+    if not re.search(rf"^{unit.top}: PASS", text, re.M):
+        return f"simulation: no '{unit.top}: PASS' line"
+    return ""
+
+
 def run_unit(unit, design, timeout, random_start):
     start = time.monotonic()
     log_dir = BUILD / unit.name
@@ -50,11 +59,9 @@ def run_unit(unit, design, timeout, random_start):
     error = runner.run_step(command, log_path, timeout, ROOT)
     if error:
         return failed(f"simulation: {error}")
-    text = log_path.read_text(errors="replace")
-    if re.search(r"\bFAIL", text):
-        return failed("simulation: the log has a FAIL line")
-    if not re.search(rf"^{unit.top}: PASS", text, re.M):
-        return failed(f"simulation: no '{unit.top}: PASS' line")
+    reason = check_log(unit, log_path.read_text(errors="replace"))
+    if reason:
+        return failed(reason)
     return runner.Outcome(unit, True, seconds=time.monotonic() - start)
 
 
