@@ -785,8 +785,8 @@ counts a candidate once however long it is held.
        runs, and while the memory has taken part of a burst
      - stop_mid_column, stop_mid_pass, stop_mid_burst
    * - c_reset_in_column, c_reset_in_pass, c_reset_in_burst
-     - A reset at the same three points. The reset at the start of every run
-       is left out, because the state before it is random
+     - A reset at the same three points. The reset that starts the
+       simulation is left out, because the state before it is random
      - reset_mid_column, reset_mid_pass, reset_mid_burst
 
 Targets
@@ -865,15 +865,11 @@ second cycle after the beat. The specification now gives that latency
 Not covered
 -----------
 
-- A ``RING_RD`` write in the very cycle of a publication cannot be aligned
-  from the ports. The reader writes ``RING_RD`` while bursts are published in
-  every test, and the final ``RING_WR`` and the slot checks would show a
-  lost update, but the same-cycle case is not forced.
-- The clear pass's 1,100-cycle limit is checked by polling, so a pass up to
-  about 20 cycles too long could go unnoticed.
 - The publication figure is measured on one scene and one memory profile.
-- Verilator 5.052 builds the same testbench (``--binary --timing --assert``),
-  and its runs of basic, regs_meet, reset_mid_pass and bus_error_column,
-  started with ``+verilator+rand+reset+2``, passed the same checks. No
-  coverage run has been made, and the runner has no Verilator mode.
+- ring_meet finds one publication latency at its seed and memory profile and
+  forces the same-cycle case with it. A design whose latency depended on the
+  traffic would make the probes disagree, and the test would fail rather than
+  pass unaligned.
+- The clear pass is timed from idle only, not while events arrive, and after
+  a reset of two cycles only.
 - The suite has been timed at two jobs only, not at eight.

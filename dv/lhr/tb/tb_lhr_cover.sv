@@ -59,9 +59,10 @@ module tb_lhr_cover
 );
 
   localparam int unsigned RECORD_BEATS = 2;
-  localparam int unsigned PAGE_BYTES = 1 << PAGE_SHIFT;
   localparam int unsigned RD_DELAY = 4;
   localparam logic [LITE_ADDR_W-1:0] CONFIG_FIRST = REG_CHAN_ENABLE;
+  localparam logic [LITE_ADDR_W-1:0] CONFIG_LOW_LAST = REG_OUT_SHIFT;
+  localparam logic [LITE_ADDR_W-1:0] CONFIG_HIGH_FIRST = REG_RING_BASE_LO;
   localparam logic [LITE_ADDR_W-1:0] CONFIG_LAST = REG_RING_SIZE;
   localparam logic [LITE_ADDR_W-1:0] TABLE_FIRST = REG_CHAN_TABLE;
   localparam logic [LITE_ADDR_W-1:0] TABLE_LAST = 12'h1FC;
@@ -88,7 +89,8 @@ module tb_lhr_cover
 
   assign write_slverr = o_s_axil_bvalid && i_s_axil_bready && o_s_axil_bresp == RESP_SLVERR;
   assign read_slverr = o_s_axil_rvalid && i_s_axil_rready && o_s_axil_rresp == RESP_SLVERR;
-  assign in_config = write_addr >= CONFIG_FIRST && write_addr <= CONFIG_LAST;
+  assign in_config = (write_addr >= CONFIG_FIRST && write_addr <= CONFIG_LOW_LAST)
+                     || (write_addr >= CONFIG_HIGH_FIRST && write_addr <= CONFIG_LAST);
   assign in_table = write_addr >= TABLE_FIRST && write_addr <= TABLE_LAST;
   assign unmapped = !(in_config || in_table || write_addr <= REG_ERR_INDEX
                       || write_addr == REG_RING_WR || write_addr == REG_RING_RD
@@ -311,8 +313,8 @@ module tb_lhr_cover
   c_stop_in_pass : cover property (stop && pass_open);
   c_stop_in_burst : cover property (stop && burst_open);
 
-  // Resets, judged by the state of the cycle before the reset is sampled. The first reset
-  // of a run is left out, because the state before it is random.
+  // Resets, judged by the state of the cycle before the reset is sampled. The reset that
+  // starts the simulation is left out, because the state before it is random.
   logic armed = 1'b0;
   logic ran = 1'b0;
 
