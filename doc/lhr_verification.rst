@@ -817,6 +817,11 @@ misses it. The figures below were measured by ``make test-lhr-top``.
      - 4,244 cycles at most, as seen by a reader polling ``RING_WR``, with
        the write response of that record's burst after 4,233
      - target_publish
+   * - Clear pass
+     - ends within 1,100 cycles
+     - 1,027 cycles after an ``ENABLE`` write and 1,026 after a reset, each
+       pinned to one cycle over three passes
+     - clear_length
    * - Detection
      - 99 % of targets detected, 99 % of ranges within 1/4 bin, at most 1 %
        of channels with a false return
