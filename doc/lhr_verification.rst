@@ -833,6 +833,80 @@ The publication figure is an upper bound: the reader sees a record a few
 cycles after the block publishes it, and the block cannot publish it before
 the write response of its burst, so the true figure lies between the two.
 
+Coverage
+--------
+
+``python3 dv/coverage/run_coverage.py --block lhr -j 2`` runs every top-level
+test and the unit testbenches under Verilator with line, branch and cover
+point coverage (see ``dv/coverage/README.rst``). Its run on the tree of
+commit ``9113d33`` took 10.9 minutes of wall time and 16.9 minutes of CPU
+time on the shared machine. All 53 top-level and 23 unit runs passed and
+were merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - hist
+     - 112 / 112
+     - 100.0
+     - 38 / 38
+     - 100.0
+   * - ingest
+     - 136 / 136
+     - 100.0
+     - 46 / 46
+     - 100.0
+   * - peak
+     - 248 / 248
+     - 100.0
+     - 88 / 88
+     - 100.0
+   * - range
+     - 222 / 224
+     - 99.1
+     - 82 / 84
+     - 97.6
+   * - regs
+     - 207 / 212
+     - 97.6
+     - 74 / 74
+     - 100.0
+   * - wr
+     - 123 / 123
+     - 100.0
+     - 48 / 48
+     - 100.0
+   * - Total
+     - 1,048 / 1,055
+     - 99.3
+     - 376 / 378
+     - 99.5
+
+All 38 cover points were hit. ``dv/coverage/lhr_exclusions.txt`` excludes
+one line, the default arm of the threshold sequencer's state machine, whose
+state register is reset and only ever loaded with named states.
+
+The seven points left open are these.
+
+- Lines 106 and 109 of ``ty_lhr_range_coord.sv`` and their two branches are
+  the saturating returns of the coordinate shift. clip saturates x, y and z
+  both ways and checks every such record bit for bit, but Verilator 5.052
+  counts no hit on a ``return`` inside an ``if`` of a function. A ten-line
+  module that took such a return seven times showed a count of 0 for it.
+- Lines 173 to 175 of ``ty_lhr_regs.sv`` are the returns of the function
+  that tells configuration addresses apart, which config_enabled and regs
+  reach through their SLVERR answers, with the same gap in the count.
+- Lines 311 and 481 of ``ty_lhr_regs.sv`` are default arms of cases on the
+  2-bit field of a channel table entry, whose four values are all named, so
+  no access reaches them. They are not excluded, because a line pattern
+  cannot tell them from a reached line of the same text in that file.
+
 Readings of the specification
 -----------------------------
 
