@@ -657,6 +657,12 @@ Test plan
      - ``ENABLE`` cleared while the memory has taken part of a burst, then a
        fresh start
      - 52
+   * - regs_strobes
+     - Byte strobes on every configuration register and on the four fields
+       of a channel table entry: the bytes whose strobe is clear keep their
+       value, and an illegal ``NUM_RETURNS`` or ``RING_SIZE`` byte whose
+       strobe is clear leaves the write legal
+     - 53
 
 The scene tests at sigma 0.5, 0.75, 1, 1.5 and 2 bins are the detection
 measurement over the range of widths of LHR-05.
