@@ -845,9 +845,10 @@ Coverage
 ``python3 dv/coverage/run_coverage.py --block lhr -j 2`` runs every top-level
 test and the unit testbenches under Verilator with line, branch and cover
 point coverage (see ``dv/coverage/README.rst``). Its run on the tree of
-commit ``9113d33`` took 10.9 minutes of wall time and 16.9 minutes of CPU
+commit ``c436f15`` took 11.6 minutes of wall time and 17.7 minutes of CPU
 time on the shared machine. All 53 top-level and 23 unit runs passed and
-were merged.
+were merged. A run on commit ``9113d33``, before the last changes to the
+cover points, gave the same figures.
 
 .. list-table::
    :header-rows: 1
