@@ -294,9 +294,13 @@ You run the suite, a subset or one test with these commands:
    python3 dv/lhr/run_tests.py -k 'scene|target'
    python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
 
-``make test-lhr-top`` runs the first command. The 49 tests took 223 s of wall
-time with ``make test-lhr-top JOBS=2`` on a shared 8-core machine. The longest
-test, ``total_saturate``, takes about 30 s. A line of the test list that
+``make test-lhr-top`` runs the first command. With two jobs on an 8-core
+machine that other work shared, ``time python3 dv/lhr/run_tests.py -j 2``
+took 447 s of wall time and 9.4 minutes of CPU time for the 53 tests, against
+500 s and 6.9 minutes for the 49 tests before ring_meet, clear_length,
+stop_mid_burst, regs_strobes and the cover points were added. The new tests
+took 20, 10, 14 and 14 s of that wall time. The longest test,
+``total_saturate``, takes about 60 s on the shared machine. A line of the test list that
 ends in ``# known: REASON`` is run and reported, but its failure does not
 fail the run. The runner ends with ``N passed, N failed``. ``--x-start``
 starts the design from unknown values instead. Runs of the same test from
@@ -384,7 +388,8 @@ script lines around its runs, and a list of runs. A run takes these keys.
    * - ``checks``
      - ``detection``, ``find_peaks``, ``rate``, ``process``, ``publish``,
        ``min_dropped``, ``drop_reports``, ``drop_before_report``,
-       ``ring_wait``, ``reach_outstanding``, ``irq_status``, ``race``
+       ``ring_wait``, ``reach_outstanding``, ``irq_status``, ``race``,
+       ``meet``, ``clear_time``
    * - ``clear_wait``, ``irq_enable``, ``limit``
      - Start the sensor without waiting for the clear pass, the
        ``IRQ_ENABLE`` value, and the cycle limit of the run's waits
@@ -421,6 +426,19 @@ that follow a reset. The host takes these commands.
    * - ``reset N``, ``reset_beats N``, ``reset_mid_burst LIMIT N``
      - A reset of N cycles, with events on the port through it, or once a
        burst is part written
+   * - ``wait_mid_burst LIMIT``
+     - Waits until the memory has taken part of a burst
+   * - ``pub_probe K LIMIT``
+     - Releases the oldest held response, reads ``RING_WR`` K cycles after
+       its handshake and then back to back until it moves
+   * - ``meet D LIMIT``
+     - Collects the published records, presents the ``RING_RD`` write that
+       gives them back in a set cycle, releases the oldest held response D
+       cycles before that cycle, and reads ``RING_RD`` and ``RING_WR`` back
+   * - ``clear_time enable|reset LIMIT``
+     - Sets ``ENABLE`` or resets the block, then reads ``STATUS`` back to
+       back until ``CLEARING`` falls. Once earlier passes have bounded the
+       length, the first read goes to the shortest length still open
    * - ``sync POINT KIND DATA``
      - A beat on the next access: ``write_taken``, ``bvalid`` or
        ``read_taken``
@@ -626,9 +644,156 @@ Test plan
      - Publication figure, boxes scene in columns of 4,160 cycles, memory
        answering within 64 cycles, a reader polling without pause
      - 33
+   * - ring_meet
+     - A ``RING_RD`` write in the cycle of a publication, and six writes
+       from 1 cycle before to 5 cycles after one: ``RING_RD`` reads the
+       written value and ``RING_WR`` moves over the published burst
+     - 50
+   * - clear_length
+     - Clear pass length after three ``ENABLE`` writes and three resets,
+       against the 1,100-cycle limit, then a run
+     - 51
+   * - stop_mid_burst
+     - ``ENABLE`` cleared while the memory has taken part of a burst, then a
+       fresh start
+     - 52
+   * - regs_strobes
+     - Byte strobes on every configuration register and on the four fields
+       of a channel table entry: the bytes whose strobe is clear keep their
+       value, and an illegal ``NUM_RETURNS`` or ``RING_SIZE`` byte whose
+       strobe is clear leaves the write legal
+     - 53
 
 The scene tests at sigma 0.5, 0.75, 1, 1.5 and 2 bins are the detection
 measurement over the range of widths of LHR-05.
+
+Publication and RING_RD in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives no latency from a write response to the publication,
+so ring_meet finds it at the ports first. While the sensor plays, the reader
+pauses and the memory holds every response. Seven probes then release the
+oldest held response each and read ``RING_WR`` K = 0 to 6 cycles after its
+handshake, and back to back after that. A read that still shows the old
+index puts the publication (the last cycle of the old value) at or after the
+read, and one that shows the new index puts it before. The checker takes the
+intersection of these bounds over all probes and fails unless it is exactly
+one cycle. With the seed of the test list the publication comes 1 cycle
+after the response's handshake.
+
+Seven ``meet`` steps follow, each with a response released D = 0 to 6 cycles
+before the cycle in which the ``RING_RD`` write is presented. The write gives
+back every record published so far, so ``RING_RD`` moves in each step. The
+checker finds the response of each step in the memory's log, places its
+publication with the probes' latency, and compares that cycle with the
+write's handshake cycle from the register log. It fails unless one write was
+taken in the cycle of its publication, and for every step it checks that
+``RING_RD`` reads the written value and ``RING_WR`` reads the old index plus
+the records of the released burst. The rest of the run then checks every
+record against the model, and the memory model refuses a burst onto an
+unread slot, which a lost ``RING_RD`` update would allow.
+
+Clear pass length
+~~~~~~~~~~~~~~~~~
+
+``STATUS.CLEARING`` is seen only through register reads. clear_length sets
+``ENABLE`` (or resets the block) and reads ``STATUS`` back to back, 2 to 4
+cycles apart, until ``CLEARING`` falls. The pass starts in the cycle after
+the write's handshake (the first cycle after reset), and its length runs to
+the last cycle in which a read returns ``CLEARING`` set, so each pass bounds
+the length between the last read that saw the bit and the first that did
+not. Later passes place their first read at the shortest length still open,
+so three passes of each kind pin the length to one cycle. The checker
+intersects the bounds, fails when they cannot be judged against 1,100
+cycles, and prints the figure as a target.
+
+Cover points
+------------
+
+``dv/lhr/tb/tb_lhr_cover.sv`` binds the cover points below into
+``ty_lhr_top``, and ``make coverage`` fails when one of them is never hit.
+Most of them watch the ports. The buffer changes, the drops, the stops and
+the open column and pass use unit signals named in the Tychy-LHR design
+description: ``accum_start``, ``accum_buf``, ``pass_start``, ``pass_buf``,
+``pass_abort``, ``pass_done`` and the ``column``, ``dropped`` and
+``evt_taken`` fields of the ingest unit's ``cnt_evt_t``, and ``start``,
+``stop``, ``enable``, ``cfg`` and ``rd_index`` of the registers. The
+count of peaks in a channel applies the specification's peak rule to the
+candidates (f[b-1], f[b], f[b+1] and the channel's threshold) that the
+strongest-returns stage of each peak lane (``ty_lhr_peak_keep``) takes, and
+counts a candidate once however long it is held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Event
+     - Test
+   * - c_free_to_accum_0, _1
+     - A column opens in a FREE buffer 0 or 1
+     - basic
+   * - c_accum_to_full_0, _1
+     - A COLUMN beat closes the column of buffer 0 or 1
+     - basic
+   * - c_full_to_proc_0, _1
+     - The process pass of buffer 0 or 1 starts
+     - basic
+   * - c_proc_to_free_0, _1
+     - The process pass of buffer 0 or 1 ends
+     - basic
+   * - c_column_dropped, c_drop_run
+     - A column is dropped for want of a FREE buffer, and a drop right after
+       another
+     - short_columns
+   * - c_drop_count_saturated
+     - A column record reports 65,535 columns dropped before it
+     - drop_saturate
+   * - c_more_peaks_than_1 to _4
+     - A channel ends with more peaks than ``NUM_RETURNS`` at 1, 2, 3 and 4
+     - many_peaks
+   * - c_saturated_point, c_saturated_column
+     - A point record with the saturated flag, and a column record with a
+       saturated channel
+     - saturated
+   * - c_peak_bin_first, c_peak_bin_last
+     - A point record at bin 0 and at bin 1,023
+     - edges
+   * - c_cut_at_page
+     - A burst of fewer than eight records, without a column record and with
+       room in the ring, ends at a 4 KiB boundary inside the ring
+     - ring_meet
+   * - c_cut_at_ring_end
+     - The same burst ends at the end of the ring, so the 4 KiB cut and the
+       ring end meet in one burst
+     - ring_edge
+   * - c_ring_wrap
+     - A burst starts at ``RING_BASE`` after one that ended at the ring end
+     - ring_full
+   * - c_error_exokay, c_error_slverr, c_error_decerr
+     - ``STATUS`` reads halted with each response code in ``ERR_RESP``
+     - bus_error_exokay, bus_error_column, bus_error_burst
+   * - c_slverr_config_locked, c_slverr_table_locked
+     - A configuration or channel table write while ``ENABLE`` is set answers
+       SLVERR
+     - config_enabled
+   * - c_slverr_num_returns, c_slverr_ring_size
+     - An illegal ``NUM_RETURNS`` or ``RING_SIZE`` answers SLVERR
+     - regs
+   * - c_slverr_enable_busy
+     - A write that sets ``ENABLE`` while ``BUSY`` reads 1 answers SLVERR
+     - regs, clear_pass
+   * - c_slverr_unmapped_write, c_slverr_unmapped_read
+     - A write and a read outside the register map answer SLVERR
+     - regs
+   * - c_stop_in_column, c_stop_in_pass, c_stop_in_burst
+     - ``ENABLE`` cleared while a column holds events, while a process pass
+       runs, and while the memory has taken part of a burst
+     - stop_mid_column, stop_mid_pass, stop_mid_burst
+   * - c_reset_in_column, c_reset_in_pass, c_reset_in_burst
+     - A reset at the same three points. The reset that starts the
+       simulation is left out, because the state before it is random
+     - reset_mid_column, reset_mid_pass, reset_mid_burst
 
 Targets
 -------
@@ -658,6 +823,11 @@ misses it. The figures below were measured by ``make test-lhr-top``.
      - 4,244 cycles at most, as seen by a reader polling ``RING_WR``, with
        the write response of that record's burst after 4,233
      - target_publish
+   * - Clear pass
+     - ends within 1,100 cycles
+     - 1,027 cycles after an ``ENABLE`` write and 1,026 after a reset, each
+       pinned to one cycle over three passes
+     - clear_length
    * - Detection
      - 99 % of targets detected, 99 % of ranges within 1/4 bin, at most 1 %
        of channels with a false return
@@ -668,6 +838,81 @@ misses it. The figures below were measured by ``make test-lhr-top``.
 The publication figure is an upper bound: the reader sees a record a few
 cycles after the block publishes it, and the block cannot publish it before
 the write response of its burst, so the true figure lies between the two.
+
+Coverage
+--------
+
+``python3 dv/coverage/run_coverage.py --block lhr -j 2`` runs every top-level
+test and the unit testbenches under Verilator with line, branch and cover
+point coverage (see ``dv/coverage/README.rst``). Its run on the tree of
+commit ``c436f15`` took 11.6 minutes of wall time and 17.7 minutes of CPU
+time on the shared machine. All 53 top-level and 23 unit runs passed and
+were merged. A run on commit ``9113d33``, before the last changes to the
+cover points, gave the same figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - hist
+     - 112 / 112
+     - 100.0
+     - 38 / 38
+     - 100.0
+   * - ingest
+     - 136 / 136
+     - 100.0
+     - 46 / 46
+     - 100.0
+   * - peak
+     - 248 / 248
+     - 100.0
+     - 88 / 88
+     - 100.0
+   * - range
+     - 222 / 224
+     - 99.1
+     - 82 / 84
+     - 97.6
+   * - regs
+     - 207 / 212
+     - 97.6
+     - 74 / 74
+     - 100.0
+   * - wr
+     - 123 / 123
+     - 100.0
+     - 48 / 48
+     - 100.0
+   * - Total
+     - 1,048 / 1,055
+     - 99.3
+     - 376 / 378
+     - 99.5
+
+All 38 cover points were hit. ``dv/coverage/lhr_exclusions.txt`` excludes
+one line, the default arm of the threshold sequencer's state machine, whose
+state register is reset and only ever loaded with named states.
+
+The seven points left open are these.
+
+- Lines 106 and 109 of ``ty_lhr_range_coord.sv`` and their two branches are
+  the saturating returns of the coordinate shift. clip saturates x, y and z
+  both ways and checks every such record bit for bit, but Verilator 5.052
+  counts no hit on a ``return`` inside an ``if`` of a function. A ten-line
+  module that took such a return seven times showed a count of 0 for it.
+- Lines 173 to 175 of ``ty_lhr_regs.sv`` are the returns of the function
+  that tells configuration addresses apart, which config_enabled and regs
+  reach through their SLVERR answers, with the same gap in the count.
+- Lines 311 and 481 of ``ty_lhr_regs.sv`` are default arms of cases on the
+  2-bit field of a channel table entry, whose four values are all named, so
+  no access reaches them. They are not excluded, because a line pattern
+  cannot tell them from a reached line of the same text in that file.
 
 Readings of the specification
 -----------------------------
@@ -687,6 +932,13 @@ Where the specification leaves a choice, the tests follow these readings.
 - A response of EXOKAY is a bus error, because it is not OKAY.
 - The clear pass has no shortest length, so no test places a COLUMN beat where
   only the clear pass would keep it from opening a column.
+- "It ends within 1,100 cycles" is read as: counted from the first cycle of
+  the pass (the cycle after the write's handshake, or the first cycle after
+  reset) to the last cycle in which ``STATUS.CLEARING`` reads 1, the pass
+  takes at most 1,100 cycles.
+- A publication is the clock edge at which ``RING_WR`` takes its new value,
+  and a ``RING_RD`` write with it in the same cycle is a write whose address
+  and data are both taken in the last cycle that reads the old ``RING_WR``.
 
 Known failures
 --------------
@@ -699,15 +951,11 @@ second cycle after the beat. The specification now gives that latency
 Not covered
 -----------
 
-- A ``RING_RD`` write in the very cycle of a publication cannot be aligned
-  from the ports. The reader writes ``RING_RD`` while bursts are published in
-  every test, and the final ``RING_WR`` and the slot checks would show a
-  lost update, but the same-cycle case is not forced.
-- The clear pass's 1,100-cycle limit is checked by polling, so a pass up to
-  about 20 cycles too long could go unnoticed.
 - The publication figure is measured on one scene and one memory profile.
-- Verilator 5.052 builds the same testbench (``--binary --timing --assert``),
-  and its runs of basic, regs_meet, reset_mid_pass and bus_error_column,
-  started with ``+verilator+rand+reset+2``, passed the same checks. No
-  coverage run has been made, and the runner has no Verilator mode.
+- ring_meet finds one publication latency at its seed and memory profile and
+  forces the same-cycle case with it. A design whose latency depended on the
+  traffic would make the probes disagree, and the test would fail rather than
+  pass unaligned.
+- The clear pass is timed from idle only, not while events arrive, and after
+  a reset of two cycles only.
 - The suite has been timed at two jobs only, not at eight.

@@ -7,4 +7,5 @@ dv/lhr/tb/tb_lhr_sensor.sv
 dv/common/tb_axil_host.sv
 dv/lhr/tb/tb_lhr_host.sv
 dv/lhr/tb/tb_lhr_check.sv
+dv/lhr/tb/tb_lhr_cover.sv
 dv/lhr/tb/tb_lhr_top.sv
