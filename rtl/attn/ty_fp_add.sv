@@ -42,6 +42,7 @@ module ty_fp_add
   logic  [        7:0] exp_b;
   logic  [        7:0] diff_ab;
   logic  [        7:0] diff_ba;
+  logic                a_exp_ge;
   logic  [SHIFT_W-1:0] shift_ab;
   logic  [SHIFT_W-1:0] shift_ba;
   logic  [  EXT_W-1:0] coarse_a;
@@ -57,8 +58,11 @@ module ty_fp_add
     smaller = swap ? i_a : i_b;
     exp_a   = (i_a[30:23] == '0) ? 8'd1 : i_a[30:23];
     exp_b   = (i_b[30:23] == '0) ? 8'd1 : i_b[30:23];
-    diff_ab = exp_a - exp_b;
-    diff_ba = exp_b - exp_a;
+    // Subtract by the complement, so that synthesis builds both differences
+    // beside the magnitude compare and does not share one subtractor behind it
+    diff_ab  = exp_a + ~exp_b + 8'd1;
+    diff_ba  = exp_b + ~exp_a + 8'd1;
+    a_exp_ge = (exp_a >= exp_b);
     shift_ab = (diff_ab >= 8'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(diff_ab);
     shift_ba = (diff_ba >= 8'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(diff_ba);
 
@@ -97,10 +101,12 @@ module ty_fp_add
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       sign_1r          <= larger[31];
-      exp_1r           <= swap ? exp_b : exp_a;
+      // Equal exponents give a shift of 0 either way, so the exponent
+      // compare chooses these in place of the magnitude compare
+      exp_1r           <= a_exp_ge ? exp_a : exp_b;
       man_larger_1r    <= {(larger[30:23] != '0), larger[22:0]};
       coarse_1r        <= swap ? coarse_a : coarse_b;
-      shift_1r         <= swap ? shift_ba : shift_ab;
+      shift_1r         <= a_exp_ge ? shift_ab : shift_ba;
       tail_1r          <= swap ? tail_a : tail_b;
       subtract_1r      <= larger[31] ^ smaller[31];
       both_neg_1r      <= larger[31] && smaller[31];
