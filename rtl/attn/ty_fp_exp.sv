@@ -38,6 +38,10 @@ module ty_fp_exp
   localparam int unsigned FRAC_FULL_W = 33 + CU_SHIFT;
   localparam int unsigned CU_CUT = 22;
   localparam int unsigned FRAC_SUM_W = FRAC_FULL_W - CU_CUT;
+  // The fraction is summed in two halves split at bit 18, the lower one signed
+  localparam int unsigned FRAC_SPLIT = 18;
+  localparam int unsigned FRAC_HIGH_W = FRAC_SUM_W - FRAC_SPLIT;
+  localparam int unsigned FRAC_LOW_W = FRAC_SPLIT + 4;
 
   // Fixed point magnitude, Q7.32
   logic [FIX_W-1:0] fixed;
@@ -221,62 +225,97 @@ module ty_fp_exp
     end
   end
 
-  // Stage 8: fraction = coarse - coarse u, in Q1.32. Each partial product
-  // is cut below 2^-35 to shorten the sum, which moves the fraction by
-  // under 2^-32.
-  logic [FRAC_SUM_W-1:0] frac_full;
-  logic [          32:0] frac_r;
-  logic [           7:0] whole_8r;
-  logic                  flush_8r;
-  logic                  nan_8r;
+  // Stage 8: fraction = coarse - coarse u, in Q1.32, summed as two halves.
+  // Each partial product is cut below 2^-35 to shorten the sum, which moves
+  // the fraction by under 2^-32. The lower half keeps its borrows in a
+  // signed sum, so that neither half needs a carry from the other.
+  logic        [ FRAC_SUM_W-1:0] minuend;
+  logic        [ FRAC_SUM_W-1:0] cut_term     [CU_ROWS*CU_COLS];
+  logic        [FRAC_HIGH_W-1:0] frac_high;
+  logic signed [ FRAC_LOW_W-1:0] frac_low;
+  logic        [FRAC_HIGH_W-1:0] frac_high_8r;
+  logic signed [ FRAC_LOW_W-1:0] frac_low_8r;
+  logic        [            7:0] whole_8r;
+  logic                          flush_8r;
+  logic                          nan_8r;
 
   always_comb begin
-    frac_full = FRAC_SUM_W'(coarse_7r) << (CU_SHIFT - CU_CUT);
+    minuend = FRAC_SUM_W'(coarse_7r) << (CU_SHIFT - CU_CUT);
     for (int j = 0; j < CU_ROWS; j++) begin
       for (int i = 0; i < CU_COLS; i++) begin
         // verilator lint_off UNUSEDSIGNAL
         // Bits below the cut are dropped
         logic [FRAC_FULL_W-1:0] term;
         // verilator lint_on UNUSEDSIGNAL
-        term      = FRAC_FULL_W'(cu_part_r[j][i]) << (CU_COL_W * i + CU_ROW_W * j);
-        frac_full = frac_full - term[FRAC_FULL_W-1:CU_CUT];
+        term = FRAC_FULL_W'(cu_part_r[j][i]) << (CU_COL_W * i + CU_ROW_W * j);
+        cut_term[j*CU_COLS+i] = term[FRAC_FULL_W-1:CU_CUT];
       end
+    end
+    frac_high = minuend[FRAC_SUM_W-1:FRAC_SPLIT];
+    frac_low  = FRAC_LOW_W'(minuend[FRAC_SPLIT-1:0]);
+    for (int k = 0; k < CU_ROWS * CU_COLS; k++) begin
+      frac_high = frac_high - cut_term[k][FRAC_SUM_W-1:FRAC_SPLIT];
+      frac_low  = frac_low - FRAC_LOW_W'(cut_term[k][FRAC_SPLIT-1:0]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[6]) begin
-      frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
-      whole_8r <= whole_7r;
-      flush_8r <= flush_7r;
-      nan_8r   <= nan_7r;
+      frac_high_8r <= frac_high;
+      frac_low_8r  <= frac_low;
+      whole_8r     <= whole_7r;
+      flush_8r     <= flush_7r;
+      nan_8r       <= nan_7r;
     end
   end
 
-  // Stage 9: normalize, scale by 2^-whole
-  fp_norm_t norm_r;
-  logic     flush_9r;
-  logic     nan_9r;
+  // Stage 9: join the halves, with the borrows of the lower one
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits below Q1.32 are dropped
+  logic [FRAC_SUM_W-1:0] frac_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [          32:0] frac_r;
+  logic [           7:0] whole_9r;
+  logic                  flush_9r;
+  logic                  nan_9r;
+
+  assign frac_full = {
+    frac_high_8r + FRAC_HIGH_W'(frac_low_8r >>> FRAC_SPLIT), frac_low_8r[FRAC_SPLIT-1:0]
+  };
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[7]) begin
-      norm_r   <= fp_norm_q32(frac_r, -$signed({2'b00, whole_8r}));
+      frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
+      whole_9r <= whole_8r;
       flush_9r <= flush_8r;
       nan_9r   <= nan_8r;
     end
   end
 
-  // Stage 10: round
+  // Stage 10: normalize, scale by 2^-whole
+  fp_norm_t norm_r;
+  logic     flush_10r;
+  logic     nan_10r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid[8]) begin
+      norm_r    <= fp_norm_q32(frac_r, -$signed({2'b00, whole_9r}));
+      flush_10r <= flush_9r;
+      nan_10r   <= nan_9r;
+    end
+  end
+
+  // Stage 11: round
   fp32_t result;
 
   always_comb begin
-    if (nan_9r) result = FP_QNAN;
-    else if (flush_9r) result = FP_ZERO;
+    if (nan_10r) result = FP_QNAN;
+    else if (flush_10r) result = FP_ZERO;
     else result = fp_round_norm(norm_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[8]) o_p <= result;
+    if (stage_valid[9]) o_p <= result;
   end
 
 endmodule

@@ -10,3 +10,5 @@ lint_off -rule VARHIDDEN -file "*rtl/ty_pta_top.sv" -match "*AXI_*_W*"
 // Clients that need no write response leave their bits of the response vectors open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ty_pta_top.sv" -match "*wr_done*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ty_pta_top.sv" -match "*wr_pending*"
+// The exp unit's valid delay line is 11 stages, past the $past depth that Verilator calls costly
+lint_off -rule TICKCOUNT -file "*rtl/common/ty_valid_delay.sv"
