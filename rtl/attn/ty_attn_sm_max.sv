@@ -40,10 +40,10 @@ module ty_attn_sm_max
 
   localparam int unsigned DS_AT = 2 + FP_MUL_LAT;
   localparam int unsigned E_AT = DS_AT + (BIAS_EN ? FP_ADD_LAT : 0);
-  localparam int unsigned CTL_DEPTH = E_AT + 1;
+  localparam int unsigned KEY_AT = E_AT + 1;
+  localparam int unsigned CTL_DEPTH = KEY_AT + 1;
   localparam int unsigned ROW_CNT_W = $clog2(EXPO_DEPTH + 1);
   localparam int unsigned QRY_CNT_W = $clog2(SM_QUERIES + 1);
-  localparam int unsigned MAX_HOLD = ROW_QUEUE_LAT - 2;
 
   typedef struct packed {
     logic                first;
@@ -113,9 +113,9 @@ module ty_attn_sm_max
   logic  [SM_LANES-1:0] scaled_valid;
   logic  [SM_LANES-1:0] e_valid;
 
-  // Copy the head scales per lane, so each multiplier operand drives few
-  // loads. The scales are fixed for a job, and its first logits arrive many
-  // cycles after the start that loads them.
+  // Copy the head scales per lane and keep the copies, which synthesis would
+  // join. The scales are fixed for a job and settle before its first logits.
+  (* keep *)
   fp32_t [SM_LANES-1:0] scale_r;
 
   always_ff @(posedge i_clk) begin
@@ -138,6 +138,8 @@ module ty_attn_sm_max
     logic  [ROW_KEYS-1:0][OFFSET_W-1:0] off_r;
     fp32_t [   MAX_H-1:0]               ref_bias_r;
     fp32_t [SM_LANES-1:0]               key_bias_r;
+    // Kept, so that the two keys of a head do not share one flop
+    (* keep *)
     fp32_t [SM_LANES-1:0]               neg_ref_r;
     fp32_t [SM_LANES-1:0]               bias_diff;
     logic  [SM_LANES-1:0]               bias_diff_valid;
@@ -228,18 +230,26 @@ module ty_attn_sm_max
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // Largest e of each head. This stage has no enable, because the compare
-  // fills the cycle and its inputs hold already.
+  // Order keys of e, in a stage of their own so the compare below starts
+  // from flops. These stages have no enable, because their inputs hold
+  // already.
+  logic [SM_LANES-1:0][31:0] e_key_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < SM_LANES; l++) e_key_r[l] <= fp_order(e[l]);
+  end
+
+  // Largest e of each head
   logic [MAX_H-1:0]       best_ok_r;
   logic [MAX_H-1:0][31:0] best_key_r;
 
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < MAX_H; h++) begin
       logic second;
-      second = ctl_r[E_AT-1].lane_ok[MAX_H+h] &&
-          (!ctl_r[E_AT-1].lane_ok[h] || fp_greater(e[MAX_H+h], e[h]));
-      best_ok_r[h]  <= ctl_r[E_AT-1].lane_ok[h] || ctl_r[E_AT-1].lane_ok[MAX_H+h];
-      best_key_r[h] <= fp_order(second ? e[MAX_H+h] : e[h]);
+      second = ctl_r[KEY_AT-1].lane_ok[MAX_H+h] &&
+          (!ctl_r[KEY_AT-1].lane_ok[h] || e_key_r[MAX_H+h] > e_key_r[h]);
+      best_ok_r[h]  <= ctl_r[KEY_AT-1].lane_ok[h] || ctl_r[KEY_AT-1].lane_ok[MAX_H+h];
+      best_key_r[h] <= second ? e_key_r[MAX_H+h] : e_key_r[h];
     end
   end
 
@@ -255,8 +265,8 @@ module ty_attn_sm_max
   logic                       tail_valid;
   sm_head_t                   result;
 
-  assign tail = ctl_r[E_AT];
-  assign tail_valid = valid_r[E_AT];
+  assign tail = ctl_r[KEY_AT];
+  assign tail_valid = valid_r[KEY_AT];
 
   always_comb begin
     for (int h = 0; h < MAX_H; h++) begin
@@ -293,22 +303,10 @@ module ty_attn_sm_max
     end
   end
 
-  // Hold each maximum until the last row of its query can be read, because
-  // pass 3 takes the rows of a query back to back. The maximum already
-  // trails the last row by one cycle.
-  logic     [MAX_HOLD-1:0] hold_valid_r;
-  sm_head_t                hold_r       [MAX_HOLD];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) hold_valid_r <= '0;
-    else hold_valid_r <= MAX_HOLD'({hold_valid_r, tail_valid && tail.last});
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tail_valid && tail.last) hold_r[0] <= result;
-    for (int i = 1; i < MAX_HOLD; i++) if (hold_valid_r[i-1]) hold_r[i] <= hold_r[i-1];
-  end
-
+  // Each maximum reaches its queue as the last row of its query becomes
+  // readable, because pass 3 takes the rows of a query back to back. The
+  // order-key stage and the compares make it trail the last row by two
+  // cycles.
   ty_fifo #(
       .DATA_W($bits(sm_head_t)),
       .DEPTH (SM_QUERIES)
@@ -316,12 +314,12 @@ module ty_attn_sm_max
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(hold_valid_r[MAX_HOLD-1]),
+      .i_valid(tail_valid && tail.last),
       // verilator lint_off PINCONNECTEMPTY
       // Room is reserved ahead by counts of rows or queries
       .o_ready(),
       // verilator lint_on PINCONNECTEMPTY
-      .i_data (hold_r[MAX_HOLD-1]),
+      .i_data (result),
       .o_valid(o_max_valid),
       .i_ready(i_max_pop),
       .o_data (o_max),
@@ -356,6 +354,9 @@ module ty_attn_sm_max
   // The scaled difference and the bias difference meet at the last adder
   a_equal_latency :
   assert property (@(posedge i_clk) FP_MUL_LAT == FP_ADD_LAT);
+  // The maximum reaches its queue exactly when the last row can be read
+  a_max_after_rows :
+  assert property (@(posedge i_clk) ROW_QUEUE_LAT == 3);
 `endif
 
 endmodule
