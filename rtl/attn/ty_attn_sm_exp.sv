@@ -39,7 +39,7 @@ module ty_attn_sm_exp
     logic                last;
     query_idx_t          qidx;
     logic [ROWS_W-1:0]   rows;
-    logic [MAX_H-1:0]    chain;
+    logic                chain;
     logic [ROW_KEYS-1:0] key_valid;
     logic [SM_LANES-1:0] lane_ok;
   } ctl_t;
@@ -75,9 +75,7 @@ module ty_attn_sm_exp
     ctl.last      = i_row.last;
     ctl.qidx      = i_max.qidx;
     ctl.rows      = i_max.rows;
-    // Decide the running-sum select at issue, one copy per head, so the
-    // select reaches each head's adder from a flop with a small fan-out
-    ctl.chain     = {MAX_H{row_r >= ROWS_W'(PARTIALS)}};
+    ctl.chain     = row_r >= ROWS_W'(PARTIALS);
     ctl.key_valid = i_row.key_valid;
     for (int l = 0; l < SM_LANES; l++) begin
       ctl.lane_ok[l] = i_row.key_valid[l/MAX_H] && ((l % MAX_H) < (1 << i_h_log2));
@@ -100,6 +98,8 @@ module ty_attn_sm_exp
 
   // Exp argument a = e - m, never positive
   fp32_t [SM_LANES-1:0] e_r;
+  // Kept, so that the two keys of a head do not share one flop
+  (* keep *)
   fp32_t [SM_LANES-1:0] neg_max_r;
   fp32_t [SM_LANES-1:0] arg;
   fp32_t [SM_LANES-1:0] prob;
@@ -213,9 +213,19 @@ module ty_attn_sm_exp
   assign end_ctl = ctl_r[ACC_AT-1];
   assign end_ctl_valid = valid_r[ACC_AT-1];
 
+  // Copy the running-sum select per head, beside the control delay line.
+  // The copies are kept, because synthesis joins equal flops and one flop
+  // driving every head's adder missed the clock.
+  (* keep *)
+  logic [MAX_H-1:0] chain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[SUM_AT-2]) chain_r <= {MAX_H{ctl_r[SUM_AT-2].chain}};
+  end
+
   always_comb begin
     for (int h = 0; h < MAX_H; h++) begin
-      run_in[h] = sum_ctl.chain[h] ? run_sum[h] : FP_ZERO;
+      run_in[h] = chain_r[h] ? run_sum[h] : FP_ZERO;
     end
   end
 
@@ -400,6 +410,9 @@ module ty_attn_sm_exp
   // The fold takes exactly four running sums
   a_four_partials :
   assert property (@(posedge i_clk) PARTIALS == 4);
+  a_chain_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    valid_r[SUM_AT-1] |-> chain_r == {MAX_H{sum_ctl.chain}});
 `endif
 
 endmodule

@@ -139,9 +139,9 @@ module ty_attn_sm_ref
   logic  [SM_LANES-1:0] z_valid;
   fp32_t [SM_LANES-1:0] z_bias;
 
-  // Copy the head scales per lane, so each multiplier operand drives few
-  // loads. The scales are fixed for a job, and its first logits arrive many
-  // cycles after the start that loads them.
+  // Copy the head scales per lane and keep the copies, which synthesis would
+  // join. The scales are fixed for a job and settle before its first logits.
+  (* keep *)
   fp32_t [SM_LANES-1:0] scale_r;
 
   always_ff @(posedge i_clk) begin
