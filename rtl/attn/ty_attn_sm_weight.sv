@@ -34,6 +34,7 @@ module ty_attn_sm_weight
   localparam int unsigned QRY_CNT_W = $clog2(SM_QUERIES + 1);
   localparam int unsigned PROD_W = 48;
   localparam int unsigned SHIFT_W = 9;
+  localparam int unsigned AMOUNT_W = $clog2(PROD_W);
   // p R 2^16 is the mantissa product times 2^(ep + er - 284)
   localparam logic [SHIFT_W-1:0] SHIFT_BASE = 9'd284;
   localparam logic [SHIFT_W-1:0] SHIFT_ZERO = 9'd49;
@@ -96,6 +97,8 @@ module ty_attn_sm_weight
 
   // Stage 1: operands
   fp32_t [SM_LANES-1:0] prob_r;
+  // Kept, so that the two keys of a head do not share one flop
+  (* keep *)
   fp32_t [SM_LANES-1:0] recip_r;
 
   always_ff @(posedge i_clk) begin
@@ -150,23 +153,28 @@ module ty_attn_sm_weight
     end
   end
 
-  // Stage 4: product
-  logic [SM_LANES-1:0][ PROD_W-1:0] prod_r;
-  logic [SM_LANES-1:0][SHIFT_W-1:0] shift_3r;
-  logic [SM_LANES-1:0]              zero_3r;
+  // Stage 4: product, and the shift one less with its sticky mask. A shift
+  // of 0 reads past the product and rounds to 0, so it counts as zero.
+  logic [SM_LANES-1:0][  PROD_W-1:0] prod_r;
+  logic [SM_LANES-1:0][AMOUNT_W-1:0] amount_3r;
+  logic [SM_LANES-1:0][  PROD_W-1:0] mask_3r;
+  logic [SM_LANES-1:0]               zero_3r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       for (int l = 0; l < SM_LANES; l++) begin
-        logic [PROD_W-1:0] product;
+        logic [  PROD_W-1:0] product;
+        logic [AMOUNT_W-1:0] amount;
         product = '0;
         for (int i = 0; i < MUL_COLS; i++) begin
           product = product + (PROD_W'(colsum_r[l][i]) << (COL_W * i));
         end
-        prod_r[l] <= product;
+        amount = AMOUNT_W'(shift_2r[l] - 1'b1);
+        prod_r[l]    <= product;
+        amount_3r[l] <= amount;
+        mask_3r[l]   <= (PROD_W'(1) << amount) - 1'b1;
+        zero_3r[l]   <= zero_2r[l] || shift_2r[l] >= SHIFT_ZERO || shift_2r[l] == '0;
       end
-      shift_3r <= shift_2r;
-      zero_3r  <= zero_2r;
     end
   end
 
@@ -179,10 +187,10 @@ module ty_attn_sm_weight
         logic [PROD_W:0] kept;
         logic            sticky;
         logic [    17:0] rounded;
-        kept    = {1'b0, prod_r[l]} >> (shift_3r[l] - 1'b1);
-        sticky  = (prod_r[l] & ((PROD_W'(1) << (shift_3r[l] - 1'b1)) - 1'b1)) != '0;
+        kept    = {1'b0, prod_r[l]} >> amount_3r[l];
+        sticky  = (prod_r[l] & mask_3r[l]) != '0;
         rounded = 18'(kept >> 1) + 18'(kept[0] && (sticky || kept[1]));
-        if (zero_3r[l] || shift_3r[l] >= SHIFT_ZERO) weight_r[l] <= '0;
+        if (zero_3r[l]) weight_r[l] <= '0;
         else if (rounded > 18'hffff) weight_r[l] <= 16'hffff;
         else weight_r[l] <= rounded[WEIGHT_W-1:0];
       end
@@ -295,7 +303,7 @@ module ty_attn_sm_weight
     rows_used_r <= ROW_CNT_W'(WEIGHT_DEPTH));
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    valid_r[3] && !zero_3r[0] |-> shift_3r[0] > 9'd1);
+    valid_r[2] && !zero_2r[0] |-> shift_2r[0] > 9'd1);
 `endif
 
 endmodule
