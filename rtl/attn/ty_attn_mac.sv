@@ -34,6 +34,12 @@ module ty_attn_mac
   localparam int unsigned S16 = MAX_C / 16;
   localparam int unsigned HEAD_W = $clog2(MAX_H);
   localparam int unsigned HALF_W = ACC_W / 2;
+  localparam int unsigned TAP_4 = 0;
+  localparam int unsigned TAP_8 = 1;
+  localparam int unsigned TAP_16 = 2;
+  localparam int unsigned TAP_32 = 3;
+  localparam int unsigned TAP_64 = 4;
+  localparam int unsigned TAPS = 5;
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -112,8 +118,8 @@ module ty_attn_mac
   // channel takes its own kept copy of the first-beat flag, because a single
   // flop driving every accumulator bit missed the clock after the layout
   // estimate, and synthesis joins copies that are not kept.
-  logit_t                  sum4_r      [GROUPS] [S4];
-  logic signed [ACC_W-1:0] chan_r      [ MAX_C];
+  logit_t                  sum4_r       [GROUPS] [S4];
+  logic signed [ACC_W-1:0] chan_r       [ MAX_C];
   (* keep *)
   logic        [MAX_C-1:0] chan_first_r;
 
@@ -137,12 +143,12 @@ module ty_attn_mac
 
   // Stage 3: sums of 8 and 16 channels, and the accumulators. Sums of
   // four channels are held a stage for heads of width 4.
-  logit_t                  sum4_hold_r[GROUPS] [MAX_H];
-  logit_t                  sum8_r     [GROUPS] [ S4/2];
-  logit_t                  sum16_r    [GROUPS] [  S16];
-  logic        [HALF_W-1:0] acc_lo_r   [ MAX_C];
-  logic        [HALF_W-1:0] acc_hi_r   [ MAX_C];
-  logic        [ MAX_C-1:0] acc_carry_r;
+  logit_t              sum4_hold_r [GROUPS] [MAX_H];
+  logit_t              sum8_r      [GROUPS] [ S4/2];
+  logit_t              sum16_r     [GROUPS] [  S16];
+  logic   [HALF_W-1:0] acc_lo_r    [ MAX_C];
+  logic   [HALF_W-1:0] acc_hi_r    [ MAX_C];
+  logic   [ MAX_C-1:0] acc_carry_r;
 
   always_ff @(posedge i_clk) begin
     if (qk_r[2]) begin
@@ -164,10 +170,32 @@ module ty_attn_mac
       for (int c = 0; c < MAX_C; c++) begin
         logic [HALF_W:0] low;
         low = {1'b0, chan_first_r[c] ? HALF_W'(0) : acc_lo_r[c]} + {1'b0, chan_r[c][HALF_W-1:0]};
-        acc_lo_r[c]    <= low[HALF_W-1:0];
+        acc_lo_r[c] <= low[HALF_W-1:0];
         acc_carry_r[c] <= low[HALF_W];
         acc_hi_r[c]    <= (chan_first_r[c] ? HALF_W'(0) : acc_hi_r[c] + HALF_W'(acc_carry_r[c]))
             + chan_r[c][ACC_W-1:HALF_W];
+      end
+    end
+  end
+
+  // Decode the head width into a one-hot tap select for each group and
+  // head. The copies are kept, because synthesis joins equal flops and the
+  // head width alone drove every tap of the tree. The width is fixed for a
+  // job, and its first Q.K op issues cycles after the start that loads it.
+  (* keep *)
+  logic [TAPS-1:0] tap_sel_r[GROUPS][MAX_H];
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int h = 0; h < MAX_H; h++) begin
+        tap_sel_r[g][h] <= '0;
+        case (i_d_log2)
+          3'd2: tap_sel_r[g][h][TAP_4] <= 1'b1;
+          3'd3: tap_sel_r[g][h][TAP_8] <= 1'b1;
+          3'd4: tap_sel_r[g][h][TAP_16] <= (h < 4);
+          3'd5: tap_sel_r[g][h][TAP_32] <= (h < 2);
+          default: tap_sel_r[g][h][TAP_64] <= (h == 0);
+        endcase
       end
     end
   end
@@ -178,16 +206,17 @@ module ty_attn_mac
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int h = 0; h < MAX_H; h++) begin
-        tap[g][h] = '0;
-        case (i_d_log2)
-          3'd2: tap[g][h] = sum4_hold_r[g][h];
-          3'd3: tap[g][h] = sum8_r[g][h];
-          3'd4: if (h < 4) tap[g][h] = sum16_r[g][h];
-          3'd5: if (h < 2) tap[g][h] = sum16_r[g][2*h] + sum16_r[g][2*h+1];
-          default: begin
-            if (h == 0) tap[g][h] = sum16_r[g][0] + sum16_r[g][1] + sum16_r[g][2] + sum16_r[g][3];
-          end
-        endcase
+        logit_t sum32;
+        logit_t sum64;
+        sum32 = '0;
+        sum64 = '0;
+        if (h < S16 / 2) sum32 = sum16_r[g][2*h] + sum16_r[g][2*h+1];
+        if (h == 0) sum64 = sum16_r[g][0] + sum16_r[g][1] + sum16_r[g][2] + sum16_r[g][3];
+        tap[g][h] = ({LOGIT_W{tap_sel_r[g][h][TAP_4]}} & sum4_hold_r[g][h])
+            | ({LOGIT_W{tap_sel_r[g][h][TAP_8]}} & sum8_r[g][h])
+            | ({LOGIT_W{tap_sel_r[g][h][TAP_32]}} & sum32)
+            | ({LOGIT_W{tap_sel_r[g][h][TAP_64]}} & sum64);
+        if (h < S16) tap[g][h] = tap[g][h] | ({LOGIT_W{tap_sel_r[g][h][TAP_16]}} & sum16_r[g][h]);
       end
     end
   end
@@ -212,6 +241,11 @@ module ty_attn_mac
 `ifndef SYNTHESIS
   a_one_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_qk_valid && i_av_valid));
+  // The tap selects were decoded from the head width of the cycle before
+  a_tap_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) qk_r[3] |-> $stable(
+      i_d_log2
+  ));
 `endif
 
 endmodule
