@@ -34,6 +34,7 @@ module ty_attn_stage
   // Input slice
   logic     beat_valid;
   logic     beat_take;
+  logic     slice_ready;
   // verilator lint_off UNUSEDSIGNAL
   // V staging keeps no offsets
   kv_beat_t beat;
@@ -46,12 +47,26 @@ module ty_attn_stage
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
       .i_valid(i_beat_valid),
-      .o_ready(o_beat_ready),
+      .o_ready(slice_ready),
       .i_data (i_beat),
       .o_valid(beat_valid),
       .i_ready(beat_take),
       .o_data (beat)
   );
+
+  // Mirror the slice's held-beat flag for the ready output. The flag itself
+  // selects every data bit of the slice, and the output would sit deep in
+  // its buffer tree. The copy is kept, because synthesis joins equal flops.
+  (* keep *)
+  logic held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) held_r <= 1'b0;
+    else if (!beat_valid || beat_take) held_r <= 1'b0;
+    else if (i_beat_valid && !held_r) held_r <= 1'b1;
+  end
+
+  assign o_beat_ready = !held_r;
 
   // Buffer state
   logic       [ STAGE_BUFS-1:0] full_r;
@@ -196,6 +211,8 @@ module ty_attn_stage
   a_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     beat_take |-> end_count <= STAGE_CNT_W'(MAX_K));
+  a_ready_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_ready == slice_ready);
   a_done_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_rd_en || i_rd_done) |-> o_valid);
