@@ -44,7 +44,7 @@ package ty_attn_pkg;
   // Pipeline depths of the arithmetic units
   localparam int unsigned FP_ADD_LAT = 4;
   localparam int unsigned FP_MUL_LAT = 4;
-  localparam int unsigned FP_EXP_LAT = 11;
+  localparam int unsigned FP_EXP_LAT = 12;
   localparam int unsigned FP_RECIP_LAT = 9;
 
   typedef logic signed [LOGIT_W-1:0] logit_t;

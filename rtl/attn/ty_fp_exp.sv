@@ -27,6 +27,10 @@ module ty_fp_exp
   localparam int unsigned Y_FULL_W = 74;
   localparam int unsigned Y_CUT = 28;
   localparam int unsigned Y_SUM_W = Y_FULL_W - Y_CUT;
+  // y is summed in two halves split at bit 23
+  localparam int unsigned Y_SPLIT = 23;
+  localparam int unsigned Y_HIGH_W = Y_SUM_W - Y_SPLIT;
+  localparam int unsigned Y_LOW_W = Y_SPLIT + 3;
 
   // Coarse times u, in parts of 13 by 9 bits
   localparam int unsigned CU_COL_W = 13;
@@ -106,118 +110,121 @@ module ty_fp_exp
     end
   end
 
-  // Stage 3: y in Q8.32. Each partial product is cut below 2^-38 to
-  // shorten the sum, which moves y by under 2^-35.
-  logic [Y_SUM_W-1:0] y_sum;
-  logic [       39:0] y_r;
-  logic               flush_3r;
-  logic               nan_3r;
+  // Stage 3: y in Q8.32, summed as two halves. Each partial product is cut
+  // below 2^-38 to shorten the sum, which moves y by under 2^-35.
+  logic [ Y_SUM_W-1:0] y_term   [Y_ROWS*Y_COLS];
+  logic [Y_HIGH_W-1:0] y_high;
+  logic [ Y_LOW_W-1:0] y_low;
+  logic [Y_HIGH_W-1:0] y_high_r;
+  logic [ Y_LOW_W-1:0] y_low_r;
+  logic                flush_3r;
+  logic                nan_3r;
 
   always_comb begin
-    y_sum = '0;
     for (int j = 0; j < Y_ROWS; j++) begin
       for (int i = 0; i < Y_COLS; i++) begin
         // verilator lint_off UNUSEDSIGNAL
         // Bits below the cut are dropped
         logic [Y_FULL_W-1:0] term;
         // verilator lint_on UNUSEDSIGNAL
-        term  = Y_FULL_W'(y_part_r[j][i]) << (Y_COL_W * i + Y_ROW_W * j);
-        y_sum = y_sum + term[Y_FULL_W-1:Y_CUT];
+        term = Y_FULL_W'(y_part_r[j][i]) << (Y_COL_W * i + Y_ROW_W * j);
+        y_term[j*Y_COLS+i] = term[Y_FULL_W-1:Y_CUT];
       end
+    end
+    y_high = '0;
+    y_low  = '0;
+    for (int k = 0; k < Y_ROWS * Y_COLS; k++) begin
+      y_high = y_high + y_term[k][Y_SUM_W-1:Y_SPLIT];
+      y_low  = y_low + Y_LOW_W'(y_term[k][Y_SPLIT-1:0]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[1]) begin
-      y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
+      y_high_r <= y_high;
+      y_low_r  <= y_low;
       flush_3r <= flush_2r;
       nan_3r   <= nan_2r;
     end
   end
 
-  // Stage 4: tables, 2^-y = 2^-whole coarse (1 - u) with u = delta + r slope
-  logic [32:0] coarse_r;
-  logic [24:0] delta_r;
-  logic [23:0] slope_r;
-  logic [17:0] rest_r;
-  logic [ 7:0] whole_r;
-  logic        flush_4r;
-  logic        nan_4r;
+  // Stage 4: join the halves, with the carries of the lower one
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits below Q8.32 are dropped
+  logic [Y_SUM_W-1:0] y_sum;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [       39:0] y_r;
+  logic               flush_4r;
+  logic               nan_4r;
+
+  assign y_sum = {y_high_r + Y_HIGH_W'(y_low_r >> Y_SPLIT), y_low_r[Y_SPLIT-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[2]) begin
-      coarse_r <= EXP_COARSE[y_r[31:25]];
-      delta_r  <= EXP_DELTA[y_r[24:18]];
-      slope_r  <= EXP_SLOPE[y_r[24:18]];
-      rest_r   <= y_r[17:0];
-      whole_r  <= y_r[39:32];
+      y_r      <= y_sum[Y_SUM_W-1:Y_SUM_W-40];
       flush_4r <= flush_3r;
       nan_4r   <= nan_3r;
     end
   end
 
-  // Stage 5: linear term of the remainder, partial products
-  logic [32:0] linear_high_r;
-  logic [32:0] linear_low_r;
-  logic [32:0] coarse_5r;
-  logic [24:0] delta_5r;
-  logic [ 7:0] whole_5r;
+  // Stage 5: tables, 2^-y = 2^-whole coarse (1 - u) with u = delta + r slope
+  logic [32:0] coarse_r;
+  logic [24:0] delta_r;
+  logic [23:0] slope_r;
+  logic [17:0] rest_r;
+  logic [ 7:0] whole_r;
   logic        flush_5r;
   logic        nan_5r;
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[3]) begin
-      linear_high_r <= rest_r[17:9] * slope_r;
-      linear_low_r  <= rest_r[8:0] * slope_r;
-      coarse_5r     <= coarse_r;
-      delta_5r      <= delta_r;
-      whole_5r      <= whole_r;
-      flush_5r      <= flush_4r;
-      nan_5r        <= nan_4r;
+      coarse_r <= EXP_COARSE[y_r[31:25]];
+      delta_r  <= EXP_DELTA[y_r[24:18]];
+      slope_r  <= EXP_SLOPE[y_r[24:18]];
+      rest_r   <= y_r[17:0];
+      whole_r  <= y_r[39:32];
+      flush_5r <= flush_4r;
+      nan_5r   <= nan_4r;
     end
   end
 
-  // Stage 6: u in Q0.32
+  // Stage 6: linear term of the remainder, partial products
+  logic [32:0] linear_high_r;
+  logic [32:0] linear_low_r;
+  logic [32:0] coarse_6r;
+  logic [24:0] delta_6r;
+  logic [ 7:0] whole_6r;
+  logic        flush_6r;
+  logic        nan_6r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid[4]) begin
+      linear_high_r <= rest_r[17:9] * slope_r;
+      linear_low_r  <= rest_r[8:0] * slope_r;
+      coarse_6r     <= coarse_r;
+      delta_6r      <= delta_r;
+      whole_6r      <= whole_r;
+      flush_6r      <= flush_5r;
+      nan_6r        <= nan_5r;
+    end
+  end
+
+  // Stage 7: u in Q0.32
   // verilator lint_off UNUSEDSIGNAL
   // Only the linear term in Q0.32 is kept
   logic [41:0] linear_sum;
   // verilator lint_on UNUSEDSIGNAL
   logic [24:0] u_r;
-  logic [32:0] coarse_6r;
-  logic [ 7:0] whole_6r;
-  logic        flush_6r;
-  logic        nan_6r;
+  logic [32:0] coarse_7r;
+  logic [ 7:0] whole_7r;
+  logic        flush_7r;
+  logic        nan_7r;
 
   assign linear_sum = {linear_high_r, 9'b0} + 42'(linear_low_r);
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[4]) begin
-      u_r       <= delta_5r + 25'(linear_sum[41:24]);
-      coarse_6r <= coarse_5r;
-      whole_6r  <= whole_5r;
-      flush_6r  <= flush_5r;
-      nan_6r    <= nan_5r;
-    end
-  end
-
-  // Stage 7: coarse u, partial products of 13 by 9 bits on the top 26
-  // bits of coarse
-  logic [CU_ROWS*CU_ROW_W-1:0]                             u_wide;
-  logic [         CU_ROWS-1:0][CU_COLS-1:0][CU_PART_W-1:0] cu_part_r;
-  logic [                32:0]                             coarse_7r;
-  logic [                 7:0]                             whole_7r;
-  logic                                                    flush_7r;
-  logic                                                    nan_7r;
-
-  assign u_wide = (CU_ROWS * CU_ROW_W)'(u_r);
-
-  always_ff @(posedge i_clk) begin
     if (stage_valid[5]) begin
-      for (int j = 0; j < CU_ROWS; j++) begin
-        for (int i = 0; i < CU_COLS; i++) begin
-          cu_part_r[j][i] <= CU_PART_W'(coarse_6r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
-        end
-      end
+      u_r       <= delta_6r + 25'(linear_sum[41:24]);
       coarse_7r <= coarse_6r;
       whole_7r  <= whole_6r;
       flush_7r  <= flush_6r;
@@ -225,7 +232,32 @@ module ty_fp_exp
     end
   end
 
-  // Stage 8: fraction = coarse - coarse u, in Q1.32, summed as two halves.
+  // Stage 8: coarse u, partial products of 13 by 9 bits on the top 26
+  // bits of coarse
+  logic [CU_ROWS*CU_ROW_W-1:0]                             u_wide;
+  logic [         CU_ROWS-1:0][CU_COLS-1:0][CU_PART_W-1:0] cu_part_r;
+  logic [                32:0]                             coarse_8r;
+  logic [                 7:0]                             whole_8r;
+  logic                                                    flush_8r;
+  logic                                                    nan_8r;
+
+  assign u_wide = (CU_ROWS * CU_ROW_W)'(u_r);
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid[6]) begin
+      for (int j = 0; j < CU_ROWS; j++) begin
+        for (int i = 0; i < CU_COLS; i++) begin
+          cu_part_r[j][i] <= CU_PART_W'(coarse_7r[7+CU_COL_W*i+:CU_COL_W] * u_wide[CU_ROW_W*j+:CU_ROW_W]);
+        end
+      end
+      coarse_8r <= coarse_7r;
+      whole_8r  <= whole_7r;
+      flush_8r  <= flush_7r;
+      nan_8r    <= nan_7r;
+    end
+  end
+
+  // Stage 9: fraction = coarse - coarse u, in Q1.32, summed as two halves.
   // Each partial product is cut below 2^-35 to shorten the sum, which moves
   // the fraction by under 2^-32. The lower half keeps its borrows in a
   // signed sum, so that neither half needs a carry from the other.
@@ -233,14 +265,14 @@ module ty_fp_exp
   logic        [ FRAC_SUM_W-1:0] cut_term     [CU_ROWS*CU_COLS];
   logic        [FRAC_HIGH_W-1:0] frac_high;
   logic signed [ FRAC_LOW_W-1:0] frac_low;
-  logic        [FRAC_HIGH_W-1:0] frac_high_8r;
-  logic signed [ FRAC_LOW_W-1:0] frac_low_8r;
-  logic        [            7:0] whole_8r;
-  logic                          flush_8r;
-  logic                          nan_8r;
+  logic        [FRAC_HIGH_W-1:0] frac_high_9r;
+  logic signed [ FRAC_LOW_W-1:0] frac_low_9r;
+  logic        [            7:0] whole_9r;
+  logic                          flush_9r;
+  logic                          nan_9r;
 
   always_comb begin
-    minuend = FRAC_SUM_W'(coarse_7r) << (CU_SHIFT - CU_CUT);
+    minuend = FRAC_SUM_W'(coarse_8r) << (CU_SHIFT - CU_CUT);
     for (int j = 0; j < CU_ROWS; j++) begin
       for (int i = 0; i < CU_COLS; i++) begin
         // verilator lint_off UNUSEDSIGNAL
@@ -260,62 +292,62 @@ module ty_fp_exp
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[6]) begin
-      frac_high_8r <= frac_high;
-      frac_low_8r  <= frac_low;
-      whole_8r     <= whole_7r;
-      flush_8r     <= flush_7r;
-      nan_8r       <= nan_7r;
+    if (stage_valid[7]) begin
+      frac_high_9r <= frac_high;
+      frac_low_9r  <= frac_low;
+      whole_9r     <= whole_8r;
+      flush_9r     <= flush_8r;
+      nan_9r       <= nan_8r;
     end
   end
 
-  // Stage 9: join the halves, with the borrows of the lower one
+  // Stage 10: join the halves, with the borrows of the lower one
   // verilator lint_off UNUSEDSIGNAL
   // Bits below Q1.32 are dropped
   logic [FRAC_SUM_W-1:0] frac_full;
   // verilator lint_on UNUSEDSIGNAL
   logic [          32:0] frac_r;
-  logic [           7:0] whole_9r;
-  logic                  flush_9r;
-  logic                  nan_9r;
+  logic [           7:0] whole_10r;
+  logic                  flush_10r;
+  logic                  nan_10r;
 
   assign frac_full = {
-    frac_high_8r + FRAC_HIGH_W'(frac_low_8r >>> FRAC_SPLIT), frac_low_8r[FRAC_SPLIT-1:0]
+    frac_high_9r + FRAC_HIGH_W'(frac_low_9r >>> FRAC_SPLIT), frac_low_9r[FRAC_SPLIT-1:0]
   };
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[7]) begin
-      frac_r   <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
-      whole_9r <= whole_8r;
-      flush_9r <= flush_8r;
-      nan_9r   <= nan_8r;
+    if (stage_valid[8]) begin
+      frac_r <= frac_full[FRAC_SUM_W-1:CU_SHIFT-CU_CUT];
+      whole_10r <= whole_9r;
+      flush_10r <= flush_9r;
+      nan_10r <= nan_9r;
     end
   end
 
-  // Stage 10: normalize, scale by 2^-whole
+  // Stage 11: normalize, scale by 2^-whole
   fp_norm_t norm_r;
-  logic     flush_10r;
-  logic     nan_10r;
+  logic     flush_11r;
+  logic     nan_11r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[8]) begin
-      norm_r    <= fp_norm_q32(frac_r, -$signed({2'b00, whole_9r}));
-      flush_10r <= flush_9r;
-      nan_10r   <= nan_9r;
+    if (stage_valid[9]) begin
+      norm_r    <= fp_norm_q32(frac_r, -$signed({2'b00, whole_10r}));
+      flush_11r <= flush_10r;
+      nan_11r   <= nan_10r;
     end
   end
 
-  // Stage 11: round
+  // Stage 12: round
   fp32_t result;
 
   always_comb begin
-    if (nan_10r) result = FP_QNAN;
-    else if (flush_10r) result = FP_ZERO;
+    if (nan_11r) result = FP_QNAN;
+    else if (flush_11r) result = FP_ZERO;
     else result = fp_round_norm(norm_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[9]) o_p <= result;
+    if (stage_valid[10]) o_p <= result;
   end
 
 endmodule
