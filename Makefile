@@ -112,7 +112,7 @@ SYNTH_SDC ?= $(if $(lhr_unit),syn/ty_lhr.sdc,syn/ty_pta.sdc)
 SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 PNR_DIR   := $(SYNTH_DIR)/pnr
 
-.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report
+.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report pnr-all-lhr pnr-report-lhr
 
 synth:
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
@@ -122,9 +122,11 @@ equiv: synth
 	$(call EQUIV_RUN,$(UNIT),$(SYNTH_DIR)/$(UNIT).v,$(SYNTH_DIR)/stages,$(SYNTH_DIR)/equiv,$(SYNTH_F))
 
 # Sources behind each unit, so that pnr-all redoes only the units whose sources changed
-PNR_COMMON     := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
-  $(wildcard syn/*.sdc syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run tools/equiv-pnr
-pnr_sources     = $(PNR_COMMON) $(wildcard $(PNR_SOURCES_$(1)))
+PNR_FLOW       := $(wildcard syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run tools/equiv-pnr
+PNR_COMMON_PTA := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) syn/ty_pta.sdc
+PNR_COMMON_LHR := $(LHR_F) $(wildcard rtl/lhr/*_pkg.sv rtl/common/*.sv) syn/ty_lhr.sdc
+pnr_common      = $(if $(filter ty_lhr_%,$(1)),$(PNR_COMMON_LHR),$(PNR_COMMON_PTA))
+pnr_sources     = $(PNR_FLOW) $(call pnr_common,$(1)) $(wildcard $(PNR_SOURCES_$(1)))
 PNR_SOURCES_ty_regs   := rtl/cmd/ty_regs.sv
 PNR_SOURCES_ty_cmd    := rtl/cmd/ty_cmd.sv rtl/cmd/ty_cmd_check.sv
 PNR_SOURCES_ty_axi_rd := rtl/axi/ty_axi_rd.sv
@@ -137,13 +139,18 @@ PNR_SOURCES_ty_dist   := rtl/dist/*.sv
 PNR_SOURCES_ty_topk   := rtl/topk/*.sv
 PNR_SOURCES_ty_attn   := rtl/attn/*.sv
 PNR_SOURCES_ty_out    := rtl/out/*.sv
+PNR_SOURCES_ty_lhr_regs   := rtl/lhr/ty_lhr_regs.sv
+PNR_SOURCES_ty_lhr_ingest := rtl/lhr/ty_lhr_ingest.sv
+PNR_SOURCES_ty_lhr_hist   := rtl/lhr/ty_lhr_hist*.sv
+PNR_SOURCES_ty_lhr_peak   := rtl/lhr/ty_lhr_peak*.sv
+PNR_SOURCES_ty_lhr_range  := rtl/lhr/ty_lhr_range*.sv rtl/lhr/ty_lhr_sine_pkg.sv
+PNR_SOURCES_ty_lhr_wr     := rtl/lhr/ty_lhr_wr.sv
 
 # Netlist for layout, synthesized again only when the unit's sources or constraints change
-PNR_SYNTH_SOURCES = $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) \
-  $(wildcard $(PNR_SOURCES_$(UNIT))) syn/ty_pta.sdc tools/synth.tcl
+PNR_SYNTH_SOURCES = $(call pnr_common,$(UNIT)) $(wildcard $(PNR_SOURCES_$(UNIT))) tools/synth.tcl
 
 $(SYNTH_DIR)/$(UNIT).v: $(PNR_SYNTH_SOURCES)
-	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),syn/ty_pta.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS))
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
 
 # Netlist and stages that a layout starts from, kept beside it so that a later synthesis of the
 # unit cannot change what its proof compares
@@ -163,14 +170,18 @@ pnr: $(SYNTH_DIR)/$(UNIT).v
 pnr-equiv:
 	$(call PNR_EQUIV_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_SYNTH)/stages,$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(PNR_DIR)/equiv,$(SYNTH_F))
 
-# Units laid out one by one, the selector last
-PNR_UNITS ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
-PNR_JOBS  ?= 2
+# Units laid out one by one, the selector last, and the units of Tychy-LHR
+PNR_UNITS     ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
+PNR_UNITS_LHR ?= ty_lhr_regs ty_lhr_ingest ty_lhr_peak ty_lhr_wr ty_lhr_range ty_lhr_hist
+PNR_JOBS      ?= 2
 
 # Every unit, PNR_JOBS at a time; a unit's stamp is written only when its layout and proof pass
 pnr-all:
 	$(MAKE) -k -j $(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(BUILD)/synth/$(unit)/pnr.stamp); \
 	  status=$$?; python3 syn/pnr_report.py $(PNR_UNITS); exit $$(( status | $$? ))
+
+pnr-all-lhr:
+	$(MAKE) --no-print-directory pnr-all PNR_UNITS="$(PNR_UNITS_LHR)"
 
 .SECONDEXPANSION:
 $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
@@ -186,6 +197,9 @@ $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
 # Layout figures of the units that have run
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_UNITS)
+
+pnr-report-lhr:
+	python3 syn/pnr_report.py $(PNR_UNITS_LHR)
 
 # Gate-level runs of the whole design's synthesized netlist, outside CI. Both take the
 # netlist that make synth left and fail when there is none.

@@ -9,6 +9,11 @@ export DESIGN_NAME        ?= ty_pta_top
 export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
 export SDC_FILE            = $(SYN_DIR)/ty_pta.sdc
 
+# Units of Tychy-LHR take its own constraints
+ifneq ($(filter ty_lhr_%,$(DESIGN_NAME)),)
+  export SDC_FILE = $(SYN_DIR)/ty_lhr.sdc
+endif
+
 # make pnr gives DESIGN_NAME and the synthesized netlist in SYNTH_NETLIST_FILES
 
 # Corners: slow for setup, fast for hold
