@@ -207,7 +207,10 @@ GATE_NETLIST := $(BUILD)/synth/ty_pta_top/ty_pta_top.v
 GATE_TEST    ?= attn_k8_single_page
 GATE_TIMEOUT ?= 3600
 
-.PHONY: gate-test gate-reset
+LHR_GATE_NETLIST := $(BUILD)/synth/ty_lhr_top/ty_lhr_top.v
+LHR_GATE_TEST    ?= basic
+
+.PHONY: gate-test gate-reset gate-test-lhr gate-reset-lhr
 
 # One top-level test on the netlist from unknown values, checked against the model
 gate-test:
@@ -223,3 +226,16 @@ gate-reset:
 	  echo $$? > $(BUILD)/gate/reset/exit_code; } | tee $(BUILD)/gate/reset/sim.log
 	test "$$(cat $(BUILD)/gate/reset/exit_code)" = 0
 	grep -q '^tb_gate_reset: PASS' $(BUILD)/gate/reset/sim.log
+
+# The same two runs on the synthesized netlist of Tychy-LHR (make synth UNIT=ty_lhr_top)
+gate-test-lhr:
+	@test -f $(LHR_GATE_NETLIST) || { echo "gate-test-lhr: no netlist $(LHR_GATE_NETLIST), run make synth UNIT=ty_lhr_top"; exit 1; }
+	python3 dv/lhr/run_tests.py --netlist $(LHR_GATE_NETLIST) --timeout $(GATE_TIMEOUT) -k '^$(LHR_GATE_TEST)$$'
+
+gate-reset-lhr:
+	@test -f $(LHR_GATE_NETLIST) || { echo "gate-reset-lhr: no netlist $(LHR_GATE_NETLIST), run make synth UNIT=ty_lhr_top"; exit 1; }
+	@mkdir -p $(BUILD)/gate/reset_lhr
+	{ $(SIM_RUN) --cell-models dv/gate/tb_lhr_gate_reset.f tb_lhr_gate_reset 1 $(LHR_GATE_NETLIST) 2>&1; \
+	  echo $$? > $(BUILD)/gate/reset_lhr/exit_code; } | tee $(BUILD)/gate/reset_lhr/sim.log
+	test "$$(cat $(BUILD)/gate/reset_lhr/exit_code)" = 0
+	grep -q '^tb_lhr_gate_reset: PASS' $(BUILD)/gate/reset_lhr/sim.log

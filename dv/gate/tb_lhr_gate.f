@@ -1,0 +1,8 @@
+rtl/lhr/ty_lhr_pkg.sv
+rtl/common/models/fakeregfile_128x64.sv
+dv/lhr/tb/tb_lhr_pkg.sv
+dv/lhr/tb/tb_lhr_mem.sv
+dv/lhr/tb/tb_lhr_sensor.sv
+dv/lhr/tb/tb_lhr_host.sv
+dv/lhr/tb/tb_lhr_check.sv
+dv/lhr/tb/tb_lhr_top.sv
