@@ -24,8 +24,11 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_MOCK_MEMORIES ?= 0
 
-# Modules kept apart in the netlist, for an area breakdown by unit
+# Modules kept apart in the netlist, for an area breakdown by unit, and modules kept with the ports of
+# their source, for a proof by hierarchy
 SYNTH_KEEP ?=
+SYNTH_KEEP_PORTS ?=
+SYNTH_KEEP_PORTS_MODE ?= in_place
 
 SYNTH_TOOL_ARGS = \
   $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
@@ -33,7 +36,8 @@ SYNTH_TOOL_ARGS = \
   -rc $(ASAP7_DIR)/setRC.tcl \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   -memory_limit $(SYNTH_MEMORY_LIMIT) -mock_memories $(SYNTH_MOCK_MEMORIES) \
-  $(foreach module,$(SYNTH_KEEP),-keep $(module))
+  $(foreach module,$(SYNTH_KEEP),-keep $(module)) \
+  $(foreach module,$(SYNTH_KEEP_PORTS),-keep_ports $(module)) -keep_ports_mode $(SYNTH_KEEP_PORTS_MODE)
 
 # $(call SYNTH_RUN,top,file lists,sdc,out dir,parameters)
 SYNTH_RUN = mkdir -p $(4) && \
@@ -56,11 +60,19 @@ PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk
 # $(call PNR_NETLIST,top,work folder)
 PNR_NETLIST = $(2)/results/asap7/$(1)/base/6_final.v
 
-# Equivalence of a synthesized or routed netlist to the RTL, with the macros compared at their pins
+# Equivalence of a synthesized or routed netlist to the RTL, with the macros compared at their pins,
+# module by module where synthesis kept modules with their ports
 # $(call EQUIV_RUN,top,netlist,synthesis stages,work folder,file lists)
-EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" tools/equiv-run $(1) $(2) $(3) $(4) $(5)
+EQUIV_KEPT ?= $(SYNTH_KEEP_PORTS)
+EQUIV_UNGUARDED ?=
+EQUIV_RESET_MODULES ?=
+EQUIV_HIER_ENV = EQUIV_KEPT="$(strip $(EQUIV_KEPT))" EQUIV_UNGUARDED="$(strip $(EQUIV_UNGUARDED))" \
+  EQUIV_RESET_MODULES="$(strip $(EQUIV_RESET_MODULES))"
+EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV_HIER_ENV) \
+  $(if $(strip $(EQUIV_KEPT)),tools/equiv-hier $(1) $(2) $(3) $(4) "$(strip $(EQUIV_KEPT))" $(5),tools/equiv-run $(1) $(2) $(3) $(4) $(5))
 
 # Equivalence of a routed netlist to the RTL in two proofs: the synthesized netlist against the RTL,
 # then the routed netlist against the synthesized one, register by register
 # $(call PNR_EQUIV_RUN,top,synthesized netlist,synthesis stages,routed netlist,work folder,file lists)
-PNR_EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" tools/equiv-pnr $(1) $(2) $(3) $(4) $(5) $(6)
+PNR_EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV_HIER_ENV) \
+  tools/equiv-pnr $(1) $(2) $(3) $(4) $(5) $(6)

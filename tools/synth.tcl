@@ -4,13 +4,13 @@ proc usage {message} {
   puts stderr "synth.tcl: $message"
   puts stderr "usage: gatesyn tools/synth.tcl -top T -f LIST.. -sdc FILE -out DIR -lib FILE.. \\"
   puts stderr "         \[-lef FILE..\] \[-rc FILE\] \[-dont_use PATTERN..\] \[-param NAME=VALUE..\] \\"
-  puts stderr "         \[-blackbox MODULE..\] \[-keep MODULE..\] \[-memory_limit BITS\] \[-mock_memories 0|1\]"
+  puts stderr "         \[-blackbox MODULE..\] \[-keep MODULE..\] \[-keep_ports MODULE..\] \[-keep_ports_mode ports|in_place\] \[-memory_limit BITS\] \[-mock_memories 0|1\]"
   exit 2
 }
 
 # Parse the words
-set opts [dict create top "" f "" sdc "" out "" rc "" mock_memories 0 memory_limit 4096 lib {} lef {} dont_use {} param {} blackbox {} keep {}]
-set multi {f lib lef dont_use param blackbox keep}
+set opts [dict create top "" f "" sdc "" out "" rc "" keep_ports_mode in_place mock_memories 0 memory_limit 4096 lib {} lef {} dont_use {} param {} blackbox {} keep {} keep_ports {}]
+set multi {f lib lef dont_use param blackbox keep keep_ports}
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
   set key [string range $word 1 end]
@@ -109,6 +109,12 @@ if {[dict get $opts rc] ne ""} {
 # Keep the named modules as their own cells, so the reports give their area apart
 if {[llength [dict get $opts keep]] > 0} {
   set_keep_hierarchy {*}[dict get $opts keep]
+}
+
+# Keep these with the ports of their source and no logic across their borders, so that each can be
+# proved against its own RTL and the level above with it as a black box
+if {[llength [dict get $opts keep_ports]] > 0} {
+  set_keep_hierarchy -[dict get $opts keep_ports_mode] {*}[dict get $opts keep_ports]
 }
 
 # Read the design
