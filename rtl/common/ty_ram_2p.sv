@@ -22,8 +22,9 @@ module ty_ram_2p #(
   localparam bit USE_MACROS = 1'b0;
 `endif
 
-  // Macro shape by depth: 32x46, 64x64, or rows of 128x64
-  localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Macro shape by depth: 32x46, or rows of 64x64. The 128x64 register file is left out because
+  // its pins sit beside its supply straps and the router cannot reach them within the spacing rules.
+  localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned COLS = (DATA_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -82,20 +83,8 @@ module ty_ram_2p #(
               .wmask_in ('1),
               .rdata_out(col_rdata)
           );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (read),
-              .wen_in   (write),
-              .raddr_in (macro_raddr),
-              .waddr_in (macro_waddr),
-              .wdata_in (col_wdata),
-              .wmask_in ('1),
-              .rdata_out(col_rdata)
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (read),
