@@ -1,5 +1,5 @@
 rtl/lhr/ty_lhr_pkg.sv
-rtl/common/models/fakeregfile_128x64.sv
+rtl/common/models/fakeregfile_64x64.sv
 dv/lhr/tb/tb_lhr_pkg.sv
 dv/lhr/tb/tb_lhr_mem.sv
 dv/lhr/tb/tb_lhr_sensor.sv
