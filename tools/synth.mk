@@ -65,9 +65,9 @@ PNR_NETLIST = $(2)/results/asap7/$(1)/base/6_final.v
 # $(call EQUIV_RUN,top,netlist,synthesis stages,work folder,file lists)
 EQUIV_KEPT ?= $(SYNTH_KEEP_PORTS)
 EQUIV_UNGUARDED ?=
-EQUIV_RESET_MODULES ?=
+EQUIV_DONT_CARE_MODULES ?=
 EQUIV_HIER_ENV = EQUIV_KEPT="$(strip $(EQUIV_KEPT))" EQUIV_UNGUARDED="$(strip $(EQUIV_UNGUARDED))" \
-  EQUIV_RESET_MODULES="$(strip $(EQUIV_RESET_MODULES))"
+  EQUIV_DONT_CARE_MODULES="$(strip $(EQUIV_DONT_CARE_MODULES))"
 EQUIV_RUN = EQUIV_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV_HIER_ENV) \
   $(if $(strip $(EQUIV_KEPT)),tools/equiv-hier $(1) $(2) $(3) $(4) "$(strip $(EQUIV_KEPT))" $(5),tools/equiv-run $(1) $(2) $(3) $(4) $(5))
 
