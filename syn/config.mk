@@ -37,6 +37,12 @@ ifeq ($(DESIGN_NAME),ty_axi_rd)
   export CORE_UTILIZATION = 30
 endif
 
+# Leave out the congestion reports of every fifth global route round on ty_attn, to spare memory
+# on its 1.1 million cells
+ifeq ($(DESIGN_NAME),ty_attn)
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 30
+endif
+
 # Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
 export HOLD_SLACK_MARGIN = 20
 
