@@ -9,6 +9,11 @@ export DESIGN_NAME        ?= ty_pta_top
 export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
 export SDC_FILE            = $(SYN_DIR)/ty_pta.sdc
 
+# Units of Tychy-LHR take its own constraints
+ifneq ($(filter ty_lhr_%,$(DESIGN_NAME)),)
+  export SDC_FILE = $(SYN_DIR)/ty_lhr.sdc
+endif
+
 # make pnr gives DESIGN_NAME and the synthesized netlist in SYNTH_NETLIST_FILES
 
 # Corners: slow for setup, fast for hold
@@ -30,6 +35,12 @@ export GDS_ALLOW_EMPTY    = fake.*
 # Spread the read master's 978 ports over a larger die, because at 50% its edge holds only 968
 ifeq ($(DESIGN_NAME),ty_axi_rd)
   export CORE_UTILIZATION = 30
+endif
+
+# Leave out the congestion reports of every fifth global route round on ty_attn, to spare memory
+# on its 1.1 million cells
+ifeq ($(DESIGN_NAME),ty_attn)
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 30
 endif
 
 # Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
