@@ -1,15 +1,27 @@
 # Shared test runner steps
 
 import concurrent.futures
+import hashlib
+import importlib.metadata
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
+from pathlib import Path
 
 TAIL_LINES = 20
+
+# Generated cases, kept by case, seed and model sources for the next run in this tree
+CASE_CACHE = Path("build") / "cases"
+MODEL_PACKAGES = ("numpy", "scipy", "ml-dtypes")
+
+# CPU seconds of the steps run by this process, by kind of step
+CPU = {}
+CPU_LOCK = threading.Lock()
 
 
 @dataclass
@@ -89,21 +101,82 @@ def last_line(path):
     return ""
 
 
-def run_step(command, log_path, timeout, cwd):
+def run_measured(command, log, timeout, cwd):
+    """Run a command with its output in an open log; return its exit status (None on a
+    time-out) and the CPU seconds of it and the processes it waited for."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if timed_out.is_set() else process.returncode), cpu
+
+
+def add_cpu(kind, seconds):
+    with CPU_LOCK:
+        CPU[kind] = CPU.get(kind, 0.0) + seconds
+
+
+def cpu_text():
+    """CPU time of the steps run so far, by kind."""
+    with CPU_LOCK:
+        parts = [f"{kind} {seconds / 60:.1f} min" for kind, seconds in sorted(CPU.items())]
+    return "CPU time: " + (", ".join(parts) if parts else "none measured")
+
+
+def run_step(command, log_path, timeout, cwd, kind="other"):
     """Run one step in cwd with its output in log_path; return an error text or ''."""
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return f"timed out after {timeout} s"
+            status, cpu = run_measured(command, log, timeout, cwd)
         except OSError as error:
             return f"could not start: {error}"
-    if result.returncode != 0:
-        return f"exit status {result.returncode}"
+    add_cpu(kind, cpu)
+    if status is None:
+        return f"timed out after {timeout} s"
+    if status != 0:
+        return f"exit status {status}"
     return ""
+
+
+def case_key(root, model, case_json, seed):
+    """Digest of what a generated case depends on: the case, the seed, the model's sources
+    and the versions of the packages it uses."""
+    digest = hashlib.sha256()
+    digest.update(f"{seed}\n{sys.version}\n".encode())
+    for name in MODEL_PACKAGES:
+        try:
+            digest.update(f"{name} {importlib.metadata.version(name)}\n".encode())
+        except importlib.metadata.PackageNotFoundError:
+            digest.update(f"{name} missing\n".encode())
+    digest.update(case_json.read_bytes())
+    for path in sorted((root / model.replace(".", "/")).rglob("*.py")):
+        digest.update(str(path.relative_to(root)).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()[:16]
+
+
+def keep_case(out_dir, cached):
+    """Copy a generated case into the cache; another run that keeps it first wins."""
+    partial = cached.with_name(f"{cached.name}.{os.getpid()}.{threading.get_ident()}")
+    shutil.rmtree(partial, ignore_errors=True)
+    shutil.copytree(out_dir, partial)
+    try:
+        partial.rename(cached)
+    except OSError:
+        shutil.rmtree(partial, ignore_errors=True)
 
 
 def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before_sim=None):
@@ -127,12 +200,22 @@ def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before
         return Outcome(test, False, f"missing case file {case_rel}",
                        seconds=time.monotonic() - start)
 
-    # Generate the case
+    # Generate the case, or copy it when the same case was generated before
     gen_log = out_dir / "gen.log"
-    error = run_step([sys.executable, "-m", f"{model}.gen_case", str(case_rel),
-                      "--seed", str(test.seed), "--out", str(rel_dir)], gen_log, timeout, root)
-    if error:
-        return failed(f"case generation: {error}", gen_log)
+    cached = root / CASE_CACHE / model / f"{case_json.stem}-{test.seed}-" \
+        f"{case_key(root, model, case_json, test.seed)}"
+    if cached.is_dir():
+        for item in cached.iterdir():
+            shutil.copy2(item, out_dir / item.name)
+        with open(gen_log, "a") as log:
+            log.write(f"case copied from {cached.relative_to(root)}\n")
+    else:
+        error = run_step([sys.executable, "-m", f"{model}.gen_case", str(case_rel),
+                          "--seed", str(test.seed), "--out", str(rel_dir)], gen_log, timeout,
+                         root, "case generation")
+        if error:
+            return failed(f"case generation: {error}", gen_log)
+        keep_case(out_dir, cached)
 
     # Simulate
     sim_out = out_dir / "sim.out"
@@ -140,7 +223,7 @@ def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before
         error = before_sim()
         if error:
             return Outcome(test, False, error, seconds=time.monotonic() - start)
-    error = run_step([str(word) for word in sim_command], sim_out, timeout, root)
+    error = run_step([str(word) for word in sim_command], sim_out, timeout, root, "simulation")
     if error:
         return failed(f"simulation: {error}", sim_out)
     verdict = last_line(out_dir / "sim.log")
@@ -150,7 +233,7 @@ def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before
     # Check the results against the model
     check_log = out_dir / "check.log"
     error = run_step([sys.executable, "-m", f"{model}.check_case", str(case_rel),
-                      "--dir", str(rel_dir)], check_log, timeout, root)
+                      "--dir", str(rel_dir)], check_log, timeout, root, "check")
     if error:
         return failed(f"check: {error}", check_log)
     if not any(line.strip() == "CHECK PASS" for line in tail(check_log, 100000)):
@@ -220,6 +303,7 @@ def run_all(tests, run_one, jobs, errors=(), began=None):
     failed = sum(not o.passed and not o.test.known for o in outcomes) + len(errors)
     if began is not None:
         print(f"wall time {time.monotonic() - began:.0f} s")
+    print(cpu_text())
     print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0

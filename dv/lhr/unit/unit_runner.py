@@ -56,7 +56,7 @@ def run_unit(unit, design, timeout, random_start):
     command += [unit.file_list, unit.top, str(unit.seed), *unit.plusargs]
 
     # Simulate and read the testbench verdict
-    error = runner.run_step(command, log_path, timeout, ROOT)
+    error = runner.run_step(command, log_path, timeout, ROOT, "simulation")
     if error:
         return failed(f"simulation: {error}")
     reason = check_log(unit, log_path.read_text(errors="replace"))
