@@ -61,15 +61,22 @@ BLOCKS = {
                  ROOT / "dv" / "coverage" / "lhr_exclusions.txt", ("rtl/lhr/",)),
 }
 
-# Build the simulator's testbenches with assertions on. The C++ is compiled at -O1 and
-# split into small functions, because the largest generated file takes minutes at -Os.
+# Build the simulator's testbenches with assertions on, the C++ split into small functions
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD",
     "--x-assign", "unique", "--x-initial", "unique",
-    "--output-split", "5000", "--output-split-cfuncs", "1000", "-MAKEFLAGS", "OPT_FAST=-O1",
-    "-CFLAGS", "-pipe",
+    "--output-split", "5000", "--output-split-cfuncs", "1000", "-CFLAGS", "-pipe",
 ]
+
+# Compile the code that runs once at -O0. The code of every cycle is compiled at -O1 for a
+# testbench that several runs share, and at -O0 for one that serves a single run, because
+# there the time saved in the compiler is larger than the time lost in the run. -Os takes
+# minutes on the largest generated file.
+OPT_SLOW = "-O0"
+OPT_SHARED = "-O1"
+OPT_SINGLE = "-O0"
+
 BUILD_LEFTOVERS = ("*.o", "*.a", "*.gch", "*.d")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
 PROCEDURAL_RE = re.compile(r"^\s*always(_ff|_comb|_latch)?\b")
@@ -81,6 +88,7 @@ class Build:
     filelist: str
     top: str
     params: tuple
+    runs: int = 0
     future: object = None
     error: str = ""
     seconds: float = 0.0
@@ -127,19 +135,21 @@ def shown(hit, total):
     return f"{percent(hit, total):.1f}" if total else "-"
 
 
-def run_step(command, log_path, timeout, mode="w", cwd=ROOT):
-    """Run one command; return an error text or ''."""
+def run_step(command, log_path, timeout, mode="w", cwd=ROOT, kind="other", usage=None):
+    """Run one command; return an error text or ''. Its CPU seconds go to usage."""
     with open(log_path, mode) as log:
         log.write("$ " + " ".join(str(c) for c in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run([str(c) for c in command], cwd=cwd, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return f"wall-clock time-out after {timeout} s"
+            status, cpu = runner.run_measured([str(c) for c in command], log, timeout, cwd)
         except OSError as error:
             return f"could not start: {error}"
-    return f"exit status {result.returncode}" if result.returncode else ""
+    runner.add_cpu(kind, cpu)
+    if usage is not None:
+        usage.append(cpu)
+    if status is None:
+        return f"wall-clock time-out after {timeout} s"
+    return f"exit status {status}" if status else ""
 
 
 def load_module(path, name):
@@ -179,10 +189,14 @@ def build_one(build, jobs, timeout):
     start = time.monotonic()
     mdir = OBJ / build.key
     mdir.mkdir(parents=True, exist_ok=True)
-    command = [VERILATOR, *VERILATOR_FLAGS, "--build-jobs", str(jobs), "-j", str(jobs),
+    fast = OPT_SHARED if build.runs > 1 else OPT_SINGLE
+    command = [VERILATOR, *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={fast}",
+               "-MAKEFLAGS", f"OPT_SLOW={OPT_SLOW}", "--build-jobs", str(jobs), "-j", str(jobs),
                "-f", build.filelist, "--top-module", build.top, "--Mdir", mdir, "-o", build.top]
     command += [f"-G{p}" for p in build.params]
-    error = run_step(command, OBJ / f"{build.key}.log", timeout, cwd=SOURCE)
+    usage = []
+    error = run_step(command, OBJ / f"{build.key}.log", timeout, cwd=SOURCE, kind="build",
+                     usage=usage)
     build.seconds = time.monotonic() - start
     if not error and not build.binary.is_file():
         error = "no binary written"
@@ -193,8 +207,10 @@ def build_one(build, jobs, timeout):
             for leftover in mdir.glob(pattern):
                 leftover.unlink()
     build.error = error
-    print(f"{'BUILT' if not error else 'BUILD-FAIL'} {build.key} "
-          f"({build.seconds:.0f} s){': ' + error if error else ''}", flush=True)
+    cpu = sum(usage)
+    print(f"{'BUILT' if not error else 'BUILD-FAIL'} {build.key} at {fast} for {build.runs} "
+          f"runs ({build.seconds:.0f} s, CPU {cpu:.0f} s){': ' + error if error else ''}",
+          flush=True)
     return not error
 
 
@@ -245,14 +261,14 @@ def run_unit(block, name, seed, plusargs, pre, build, known, check, folder, time
         return run
 
     if pre:
-        error = run_step(relocate(pre), out_dir / "setup.log", timeout)
+        error = run_step(relocate(pre), out_dir / "setup.log", timeout, kind="setup")
         if error:
             return done(f"set-up: {error}")
     error = wait_build(build)
     if error:
         return done(error)
     error = run_step(sim_command(build, seed, data.relative_to(ROOT), relocate(plusargs)),
-                     log, timeout)
+                     log, timeout, kind="simulation")
     if error:
         return done(f"simulation: {error}")
     return done(check(log.read_text(errors="replace")))
@@ -535,7 +551,9 @@ def gather(blocks, patterns, timeout):
     jobs = []
 
     def build_for(key, filelist, top, params=()):
-        return builds.setdefault(key, Build(key, filelist, top, params))
+        build = builds.setdefault(key, Build(key, filelist, top, params))
+        build.runs += 1
+        return build
 
     if "pta" in blocks:
         block = blocks["pta"]
@@ -572,9 +590,9 @@ def gather(blocks, patterns, timeout):
         tests, errors = lhr_tests.parse_list(lhr_tests.TEST_LIST)
         block.problems += errors
         suite = ("lhr_tests", lhr_tests.CASES, "dv.lhr")
-        build = build_for(lhr_tests.TB_TOP, lhr_tests.FILELIST, lhr_tests.TB_TOP)
         for test in tests:
             if selected(test.name):
+                build = build_for(lhr_tests.TB_TOP, lhr_tests.FILELIST, lhr_tests.TB_TOP)
                 jobs.append((block, test.name, lambda t=test, b=build:
                              run_top("lhr", t, b, suite, timeout)))
         units, checker = load_lhr_units()
@@ -609,14 +627,15 @@ def merge(block, timeout):
         block.problems.append("no coverage data to merge")
         return None
     error = run_step([VERILATOR_COVERAGE, "--write", merged.relative_to(ROOT),
-                      *[d.relative_to(ROOT) for d in data]], log, timeout)
+                      *[d.relative_to(ROOT) for d in data]], log, timeout, kind="merge")
     if not error:
         error = run_step([VERILATOR_COVERAGE, "--write-info", info.relative_to(ROOT),
-                          merged.relative_to(ROOT)], log, timeout, mode="a")
+                          merged.relative_to(ROOT)], log, timeout, mode="a", kind="merge")
     if not error:
         shutil.rmtree(out / "annotated", ignore_errors=True)
         error = run_step([VERILATOR_COVERAGE, "--annotate", out / "annotated",
-                          "--annotate-min", "1", merged], log, timeout, mode="a", cwd=SOURCE)
+                          "--annotate-min", "1", merged], log, timeout, mode="a", cwd=SOURCE,
+                         kind="merge")
     if error or not info.is_file():
         block.problems.append(f"merge failed: {error or 'no lcov file'}, "
                               f"see {log.relative_to(ROOT)}")
@@ -681,7 +700,9 @@ def main():
     parser.add_argument("--block", choices=("pta", "lhr", "all"), default="all",
                         help="block to measure (default both)")
     parser.add_argument("--timeout", type=int, default=1800,
-                        help="wall-clock limit of each step in seconds")
+                        help="wall-clock limit of each run's step in seconds")
+    parser.add_argument("--build-timeout", type=int, default=5400,
+                        help="wall-clock limit of each testbench build in seconds")
     args = parser.parse_args()
     timeout = args.timeout
     start = time.monotonic()
@@ -722,7 +743,7 @@ def main():
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     for build in builds.values():
         jobs_of_build = args.jobs if build.top in ("tb_top", "tb_lhr_top") else 2
-        build.future = build_pool.submit(build_one, build, jobs_of_build, args.timeout)
+        build.future = build_pool.submit(build_one, build, jobs_of_build, args.build_timeout)
 
     # Run each test once its testbench is built
     futures = {run_pool.submit(job): (block, name) for block, name, job in jobs}
@@ -759,6 +780,7 @@ def main():
         else:
             print(f"{block.title}: not measured, FAIL")
     print(f"wall time {(time.monotonic() - start) / 60:.1f} min")
+    print(runner.cpu_text())
     print("coverage: PASS" if all(verdicts.values()) else "coverage: FAIL")
     return 0 if all(verdicts.values()) else 1
 
