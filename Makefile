@@ -72,7 +72,7 @@ test-lhr-model:
 test-lhr-unit:
 	@test -n "$(LHR_UNIT_RUNNERS)" || { echo "test-lhr-unit: no unit runners listed"; exit 1; }
 	@status=0; for runner in $(LHR_UNIT_RUNNERS); do \
-	  echo "unit: $$runner"; python3 $$runner || status=1; \
+	  echo "unit: $$runner"; python3 $$runner -j $(JOBS) || status=1; \
 	done; exit $$status
 
 test-lhr-top:
