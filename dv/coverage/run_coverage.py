@@ -187,8 +187,10 @@ def relocate(words):
 
 def build_one(build, jobs, timeout):
     start = time.monotonic()
+    # Start from an empty folder, because make would keep objects compiled with other flags
     mdir = OBJ / build.key
-    mdir.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(mdir, ignore_errors=True)
+    mdir.mkdir(parents=True)
     fast = OPT_SHARED if build.runs > 1 else OPT_SINGLE
     command = [VERILATOR, *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={fast}",
                "-MAKEFLAGS", f"OPT_SLOW={OPT_SLOW}", "--build-jobs", str(jobs), "-j", str(jobs),
