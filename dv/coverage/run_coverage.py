@@ -69,13 +69,14 @@ VERILATOR_FLAGS = [
     "--output-split", "5000", "--output-split-cfuncs", "1000", "-CFLAGS", "-pipe",
 ]
 
-# Compile the code that runs once at -O0. The code of every cycle is compiled at -O1 for a
-# testbench that several runs share, and at -O0 for one that serves a single run, because
-# there the time saved in the compiler is larger than the time lost in the run. -Os takes
-# minutes on the largest generated file.
+# Compile the code that runs once at -O0. The code of every cycle is compiled at -O1 only
+# for a Tychy-PTA testbench that several runs share, and at -O0 for the rest, because there
+# the time saved in the compiler is larger than the time lost in the runs (the Tychy-LHR
+# runs take under a second each). -Os takes minutes on the largest generated file.
 OPT_SLOW = "-O0"
 OPT_SHARED = "-O1"
 OPT_SINGLE = "-O0"
+SHARED_BLOCKS = ("pta",)
 
 BUILD_LEFTOVERS = ("*.o", "*.a", "*.gch", "*.d")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
@@ -88,6 +89,7 @@ class Build:
     filelist: str
     top: str
     params: tuple
+    block: str = ""
     runs: int = 0
     future: object = None
     error: str = ""
@@ -191,7 +193,7 @@ def build_one(build, jobs, timeout):
     mdir = OBJ / build.key
     shutil.rmtree(mdir, ignore_errors=True)
     mdir.mkdir(parents=True)
-    fast = OPT_SHARED if build.runs > 1 else OPT_SINGLE
+    fast = OPT_SHARED if build.runs > 1 and build.block in SHARED_BLOCKS else OPT_SINGLE
     command = [VERILATOR, *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={fast}",
                "-MAKEFLAGS", f"OPT_SLOW={OPT_SLOW}", "--build-jobs", str(jobs), "-j", str(jobs),
                "-f", build.filelist, "--top-module", build.top, "--Mdir", mdir, "-o", build.top]
@@ -552,8 +554,8 @@ def gather(blocks, patterns, timeout):
     builds = {}
     jobs = []
 
-    def build_for(key, filelist, top, params=()):
-        build = builds.setdefault(key, Build(key, filelist, top, params))
+    def build_for(block, key, filelist, top, params=()):
+        build = builds.setdefault(key, Build(key, filelist, top, params, block))
         build.runs += 1
         return build
 
@@ -567,7 +569,7 @@ def gather(blocks, patterns, timeout):
                 continue
             params = tuple(sorted(test.params))
             key = "tb_top" + "".join(f"_{p.replace('=', '')}" for p in params)
-            build = build_for(key, run_tests.FILELIST, "tb_top", params)
+            build = build_for("pta", key, run_tests.FILELIST, "tb_top", params)
             jobs.append((block, test.name, lambda t=test, b=build:
                          run_top("pta", t, b, suite, timeout)))
         module, units, known = load_units()
@@ -582,7 +584,7 @@ def gather(blocks, patterns, timeout):
                 block.skipped.append((name, "runs copies of the RTL with deliberate test bugs, "
                                       "whose coverage is not that of the RTL"))
                 continue
-            build = build_for(top, flist, top)
+            build = build_for("pta", top, flist, top)
             jobs.append((block, name, lambda n=name, s=seed, a=plusargs, p=pre, b=build:
                          run_unit("pta", n, s, a, p, b, known.get(n, ""), check, "unit",
                                   timeout)))
@@ -594,7 +596,8 @@ def gather(blocks, patterns, timeout):
         suite = ("lhr_tests", lhr_tests.CASES, "dv.lhr")
         for test in tests:
             if selected(test.name):
-                build = build_for(lhr_tests.TB_TOP, lhr_tests.FILELIST, lhr_tests.TB_TOP)
+                build = build_for("lhr", lhr_tests.TB_TOP, lhr_tests.FILELIST,
+                                  lhr_tests.TB_TOP)
                 jobs.append((block, test.name, lambda t=test, b=build:
                              run_top("lhr", t, b, suite, timeout)))
         units, checker = load_lhr_units()
@@ -603,7 +606,7 @@ def gather(blocks, patterns, timeout):
         for unit in units:
             if not selected(unit.name):
                 continue
-            build = build_for(unit.top, unit.file_list, unit.top)
+            build = build_for("lhr", unit.top, unit.file_list, unit.top)
             jobs.append((block, unit.name, lambda u=unit, b=build:
                          run_unit("lhr", u.name, u.seed, u.plusargs, None, b, u.known,
                                   lambda text, u=u: checker(u, text), "lhr_unit",
