@@ -69,14 +69,13 @@ VERILATOR_FLAGS = [
     "--output-split", "5000", "--output-split-cfuncs", "1000", "-CFLAGS", "-pipe",
 ]
 
-# Compile the code that runs once at -O0. The code of every cycle is compiled at -O1 only
-# for a Tychy-PTA testbench that several runs share, and at -O0 for the rest, because there
-# the time saved in the compiler is larger than the time lost in the runs (the Tychy-LHR
-# runs take under a second each). -Os takes minutes on the largest generated file.
+# Compile the code that runs once at -O0. The code of every cycle is compiled at -O1 for a
+# testbench that several runs share, and at -O0 for one that serves a single run, because
+# there the time saved in the compiler is larger than the time lost in the run. -Os takes
+# minutes on the largest generated file.
 OPT_SLOW = "-O0"
 OPT_SHARED = "-O1"
 OPT_SINGLE = "-O0"
-SHARED_BLOCKS = ("pta",)
 
 BUILD_LEFTOVERS = ("*.o", "*.a", "*.gch", "*.d")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
@@ -193,7 +192,7 @@ def build_one(build, jobs, timeout):
     mdir = OBJ / build.key
     shutil.rmtree(mdir, ignore_errors=True)
     mdir.mkdir(parents=True)
-    fast = OPT_SHARED if build.runs > 1 and build.block in SHARED_BLOCKS else OPT_SINGLE
+    fast = OPT_SHARED if build.runs > 1 else OPT_SINGLE
     command = [VERILATOR, *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={fast}",
                "-MAKEFLAGS", f"OPT_SLOW={OPT_SLOW}", "--build-jobs", str(jobs), "-j", str(jobs),
                "-f", build.filelist, "--top-module", build.top, "--Mdir", mdir, "-o", build.top]
