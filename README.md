@@ -85,6 +85,19 @@ under Verilator for line, branch and cover-point coverage. The Python
 packages the tests import are listed in dv/requirements.txt. CI runs these
 six targets.
 
+Every target takes its parallelism from `JOBS`, which defaults to the number
+of cores. `.ci/run` installs the Python packages, runs the six targets and
+ends by printing the run's wall time and its CPU time, children included.
+Most of that CPU time goes to simulation: the simulator's runs of the
+top-level tests in `make test`, and in `make coverage` the Verilator builds
+and runs of the same testbenches, which are needed because the simulator
+counts no line or branch coverage. A top-level case is generated once in a
+tree and kept in build/cases, so the coverage run reuses the cases of
+`make test`. Summed over the targets, each run alone with `JOBS=2`, the six
+targets took about 129 minutes of CPU time, within the 150 that let a run
+finish in 120 minutes on two cores, and dv/coverage/README.rst gives the
+figure of each target.
+
 These targets run outside CI:
 
 | Target | What it does |
