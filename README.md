@@ -93,7 +93,7 @@ top-level tests in `make test`, and in `make coverage` the Verilator builds
 and runs of the same testbenches, which are needed because the simulator
 counts no line or branch coverage. A top-level case is generated once in a
 tree and kept in build/cases, so the coverage run reuses the cases of
-`make test`. Summed over the targets, each run alone with `JOBS=2`, the six
+`make test`. Measured with `JOBS=2` and summed over the targets, the six
 targets took about 129 minutes of CPU time, within the 150 that let a run
 finish in 120 minutes on two cores, and dv/coverage/README.rst gives the
 figure of each target.
