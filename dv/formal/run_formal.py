@@ -30,6 +30,10 @@ PROOFS = [
     ("lru", "fv_lru.sby", "prove4"),
     ("lru_8", "fv_lru.sby", "bmc8"),
     ("kvc_tags", "fv_kvc_tags.sby", ""),
+    ("lhr_wr", "fv_lhr_wr.sby", "prove"),
+    ("lhr_wr_beats", "fv_lhr_wr.sby", "beats"),
+    ("lhr_own", "fv_lhr_own.sby", ""),
+    ("lhr_count", "fv_lhr_count.sby", ""),
 ]
 
 # Simulations of the harnesses: name, file list, top, seed
@@ -62,6 +66,16 @@ REDUCED = [
     ("slots4", [(SLOTS_LINE, "localparam int unsigned KVC_SLOTS = 4;"),
                 (PAGE_LINE, "localparam int unsigned PAGE_W = 4;")]),
     ("data16", [(DATA_LINE, "localparam int unsigned AXI_DATA_W = 16;")]),
+]
+
+# Tychy-LHR proofs of the histogram run on copies of its package with 8 bins a channel, the
+# ownership proof also with two lanes
+BINS_LINE = "localparam int unsigned BINS = 1024;"
+LANES_LINE = "localparam int unsigned LANES = 4;"
+LHR_REDUCED = [
+    ("bins8", [(BINS_LINE, "localparam int unsigned BINS = 8;")]),
+    ("lanes2", [(BINS_LINE, "localparam int unsigned BINS = 8;"),
+                (LANES_LINE, "localparam int unsigned LANES = 2;")]),
 ]
 
 # Wall-clock limit of one check, in seconds
@@ -120,17 +134,20 @@ def run_sim(sim, timeout):
 
 
 def reduce_package():
-    text = (ROOT / "rtl" / "pkg" / "ty_pta_pkg.sv").read_text()
-    for folder, changes in REDUCED:
-        reduced = text
-        for line, small in changes:
-            if reduced.count(line) != 1:
-                raise SystemExit(f"cannot reduce the package: '{line}' not found once")
-            reduced = reduced.replace(line, small)
-        gen = BUILD / "gen" / folder
-        gen.mkdir(parents=True, exist_ok=True)
-        (gen / "ty_pta_pkg.sv").write_text(reduced)
-        print(f"reduced package written to {gen.relative_to(ROOT)}", flush=True)
+    packages = [(ROOT / "rtl" / "pkg" / "ty_pta_pkg.sv", REDUCED),
+                (ROOT / "rtl" / "lhr" / "ty_lhr_pkg.sv", LHR_REDUCED)]
+    for source, copies in packages:
+        text = source.read_text()
+        for folder, changes in copies:
+            reduced = text
+            for line, small in changes:
+                if reduced.count(line) != 1:
+                    raise SystemExit(f"cannot reduce {source.name}: '{line}' not found once")
+                reduced = reduced.replace(line, small)
+            gen = BUILD / "gen" / folder
+            gen.mkdir(parents=True, exist_ok=True)
+            (gen / source.name).write_text(reduced)
+            print(f"reduced package written to {(gen / source.name).relative_to(ROOT)}", flush=True)
 
 
 def main():
