@@ -5,3 +5,4 @@ dv/lhr/tb/tb_lhr_sensor.sv
 dv/lhr/tb/tb_lhr_host.sv
 dv/lhr/tb/tb_lhr_check.sv
 dv/lhr/tb/tb_lhr_top.sv
+dv/lhr/tb/tb_lhr_props.sv
