@@ -72,7 +72,7 @@ module fv_lhr_count
 
   always_ff @(posedge i_clk) past_valid <= 1'b1;
 
-  // Passes, the words they still owe, and the increments of the last two cycles
+  // Passes, the words they still owe, and the increments of the last three cycles
   logic [BUFFERS-1:0] in_pass_r;
   logic [HIST_ADDR_W+1:0] owed_r;
   logic [2:0]         inc_valid_r;
@@ -100,7 +100,7 @@ module fv_lhr_count
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       recent[b] = 1'b0;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < 3; k++) begin
         if (inc_valid_r[k] && inc_buf_r[k] == BUF_W'(b)) recent[b] = 1'b1;
       end
     end
@@ -110,8 +110,12 @@ module fv_lhr_count
   // increment to a buffer in its pass, a pass starts on a drained buffer once the peak lane has
   // taken every word of the last one, and the clear pass runs alone. The chosen bin is a free
   // constant.
+  // Check them at the clock edge, so that the simulation sees no glitch of the same cycle
   always_comb begin
     if (!past_valid) assume (!i_rst_n);
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) assume (!i_clear_start && !i_pass_start && !i_pass_abort);
     if (i_inc_valid) assume (!in_pass_r[i_inc_buf] && !clear_active_r && !i_clear_start);
     if (i_pass_start) begin

@@ -1,3 +1,7 @@
+[tasks]
+prove
+progress
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ty_lhr_pkg.sv ty_fifo.sv ty_ram_2p.sv ty_lhr_ingest.sv ty_lhr_hist_lane.sv ty_lhr_hist.sv fv_lhr_own.sv --top fv_lhr_own
+prove: read_slang -D FORMAL -D SYNTHESIS ty_lhr_pkg.sv ty_fifo.sv ty_ram_2p.sv ty_lhr_ingest.sv ty_lhr_hist_lane.sv ty_lhr_hist.sv fv_lhr_own.sv --top fv_lhr_own
+progress: read_slang -D FORMAL -D SYNTHESIS -D PROGRESS ty_lhr_pkg.sv ty_fifo.sv ty_ram_2p.sv ty_lhr_ingest.sv ty_lhr_hist_lane.sv ty_lhr_hist.sv fv_lhr_own.sv --top fv_lhr_own
 prep -top fv_lhr_own
 
 [files]

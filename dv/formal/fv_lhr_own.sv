@@ -3,6 +3,7 @@
 module fv_lhr_own
   import ty_lhr_pkg::*;
 #(
+  parameter  int unsigned BOUND = 4 * HIST_WORDS + 64,
   localparam int unsigned BUF_W = $clog2(BUFFERS)
 ) (
   input logic                   i_clk,
@@ -226,6 +227,47 @@ module fv_lhr_own
     end
   end
 
+
+`ifdef PROGRESS
+  // The peak lanes take a word at least once every four cycles and the metadata at once, and
+  // nothing halts or stops after the first start. A closed column's buffer is then FREE again
+  // within BOUND cycles of its close, the scaled process pass allowance of four cycles a word
+  // plus 64.
+  localparam int unsigned TIME_W = 8;
+
+  logic [LANES-1:0][1:0]          idle_words_r;
+  logic [BUFFERS-1:0][TIME_W-1:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (!i_rst_n || i_word_ready[l]) idle_words_r[l] <= '0;
+      else idle_words_r[l] <= idle_words_r[l] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) assume (i_meta_ready && !i_halted && !i_stop);
+    for (int l = 0; l < LANES; l++) begin
+      if (idle_words_r[l] == 2'd3) assume (i_word_ready[l]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (!i_rst_n || state[b] == BUF_FREE || state[b] == BUF_ACCUM) age_r[b] <= '0;
+      else if (age_r[b] != '1) age_r[b] <= age_r[b] + 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_progress
+    p_free_bound :
+    assert property (@(posedge i_clk) !i_rst_n || age_r[b] < TIME_W'(BOUND));
+`ifndef FORMAL
+    s_free_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r[b] < TIME_W'(BOUND));
+`endif
+  end
+`else
   // Properties in the prover's form
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     p_proc_is_pass :
@@ -275,6 +317,7 @@ module fv_lhr_own
   s_one_proc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(state[0] == BUF_PROC && state[1] == BUF_PROC));
+`endif
 `endif
 
 endmodule

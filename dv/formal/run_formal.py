@@ -32,8 +32,11 @@ PROOFS = [
     ("kvc_tags", "fv_kvc_tags.sby", ""),
     ("lhr_wr", "fv_lhr_wr.sby", "prove"),
     ("lhr_wr_beats", "fv_lhr_wr.sby", "beats"),
-    ("lhr_own", "fv_lhr_own.sby", ""),
+    ("lhr_own", "fv_lhr_own.sby", "prove"),
+    ("lhr_own_progress", "fv_lhr_own.sby", "progress"),
     ("lhr_count", "fv_lhr_count.sby", ""),
+    ("lhr_range_order", "fv_lhr_range.sby", "order"),
+    ("lhr_range_progress", "fv_lhr_range.sby", "progress"),
 ]
 
 # Simulations of the harnesses: name, file list, top, seed
@@ -44,6 +47,10 @@ SIMS = [
     ("sim_cmd", "dv/formal/fv_sim.f", "fv_cmd_tb", 1),
     ("sim_lru", "dv/formal/fv_sim.f", "fv_lru_tb", 1),
     ("sim_kvc_tags", "dv/formal/fv_sim.f", "fv_kvc_tags_tb", 1),
+    ("sim_lhr_wr", "dv/formal/fv_lhr_sim.f", "fv_lhr_wr_tb", 1),
+    ("sim_lhr_own", "dv/formal/fv_lhr_sim.f", "fv_lhr_own_tb", 1),
+    ("sim_lhr_count", "dv/formal/fv_lhr_sim.f", "fv_lhr_count_tb", 1),
+    ("sim_lhr_range", "dv/formal/fv_lhr_sim.f", "fv_lhr_range_tb", 1),
 ]
 
 # Design modules of each harness, whose flops start from random values drawn from the seed
@@ -54,6 +61,10 @@ DESIGN = {
     "fv_cmd_tb": ["ty_cmd"],
     "fv_lru_tb": ["ty_kvc_lru"],
     "fv_kvc_tags_tb": ["ty_kvc_tags"],
+    "fv_lhr_wr_tb": ["ty_lhr_wr"],
+    "fv_lhr_own_tb": ["ty_lhr_ingest", "ty_lhr_hist"],
+    "fv_lhr_count_tb": ["ty_lhr_hist_lane"],
+    "fv_lhr_range_tb": ["ty_lhr_range"],
 }
 
 # Some proofs run on copies of the package: the cache proofs with fewer slots (the tag proof also
