@@ -3,10 +3,13 @@ prove
 progress
 
 [options]
-mode prove
+prove: mode prove
+progress: mode bmc
+progress: depth 112
 
 [engines]
-abc pdr
+prove: abc pdr
+progress: abc bmc3
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS ty_lhr_pkg.sv ty_fifo.sv ty_ram_2p.sv ty_lhr_ingest.sv ty_lhr_hist_lane.sv ty_lhr_hist.sv fv_lhr_own.sv --top fv_lhr_own

@@ -3,12 +3,13 @@ order
 progress
 
 [options]
-order: mode prove
+order: mode bmc
+order: depth 28
 progress: mode bmc
 progress: depth 60
 
 [engines]
-order: abc pdr
+order: smtbmc yices
 progress: abc bmc3
 
 [script]
