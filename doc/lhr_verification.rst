@@ -669,6 +669,79 @@ The publication figure is an upper bound: the reader sees a record a few
 cycles after the block publishes it, and the block cannot publish it before
 the write response of its burst, so the true figure lies between the two.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation misses most easily:
+exclusive ownership of the histogram buffers, exact counts at every spacing
+of the increments, the order of the records, and the publication rules of
+the ring writer. The harnesses, their assumptions, the reduced sizes and the
+depth of every bounded proof are listed in ``dv/formal/README.rst``.
+``make formal`` runs them with the Tychy-PTA proofs, and you run the
+Tychy-LHR checks alone with this command:
+
+.. code-block:: text
+
+   python3 dv/formal/run_formal.py -k lhr -j 2
+
+.. list-table:: Tychy-LHR proofs
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Check
+     - Unit and size
+     - Properties
+   * - ``lhr_own``
+     - ``ty_lhr_ingest`` with ``ty_lhr_hist``, 2 lanes, 8 bins
+     - Buffer states and ownership, pass start on a drained buffer, ACCUM
+       only on a clean buffer. Unbounded
+   * - ``lhr_count``
+     - ``ty_lhr_hist_lane``, 8 bins
+     - Count of a freely chosen bin equal to a shadow counter saturating at
+       1,023, for increments at any spacing. Unbounded
+   * - ``lhr_wr``, ``lhr_wr_beats``
+     - ``ty_lhr_wr``, full size
+     - Publication only over OKAY responses and frozen at the first other
+       one, index bounds, ring room, burst address, form and 4 KiB rule,
+       W beats and WLAST. Unbounded
+   * - ``lhr_own_progress``
+     - ``ty_lhr_ingest`` with ``ty_lhr_hist``, 2 lanes, 8 bins
+     - A closed column's buffer FREE again within the process pass
+       allowance scaled to 8 bins (96 cycles). Bounded, depth 112
+   * - ``lhr_range_order``
+     - ``ty_lhr_range`` at its ports, full size
+     - Column records after their points and in metadata order, each
+       channel's records in the order taken. Bounded, depth 28, which
+       covers the first column only
+   * - ``lhr_range_progress``
+     - ``ty_lhr_range`` at its ports, full size
+     - A column record within 48 cycles of its four end marks, with the
+       writer ready. Bounded, depth 60
+
+The same properties are written as concurrent SVA in
+``dv/lhr/tb/tb_lhr_props.sv``, which is bound to ``ty_lhr_top`` and runs in
+every top-level test. There they check the full design: every bin of every
+lane against a shadow histogram counted at the histogram's input, every
+channel's records against the returns taken, every column record against
+the metadata and its point count, and every burst and published index of
+the writer. Two progress checks are added there. A column record leaves
+ranging within 64 cycles of its four end marks, and the writer publishes a
+column record within 256 cycles of taking it. Each wait is checked only
+while its conditions hold throughout (the writer ready, no halt or stop, no
+cycle with the ring full, and every response within 64 cycles of its last
+beat), so tests with slow memory or a slow reader check it rarely.
+
+The proofs do not cover the peak lanes, so the end-to-end time from a COLUMN
+beat to its column record is not proved, and the process pass and
+publication figures rest on the target tests. The writer's publication bound
+was attempted with PDR and did not finish in 400 s, so it is checked in
+simulation only.
+
+The whole top-level suite passed with these assertions bound (``python3
+dv/lhr/run_tests.py -j 2``, 49 passed, 598 s of wall time on a shared,
+heavily loaded machine). The bound assertions were shown to fire: with the
+ranging bound set to 10 cycles, ``basic`` failed on ``s_range_bound``.
+
 Readings of the specification
 -----------------------------
 
