@@ -67,9 +67,9 @@ make lint test elab formal mutants coverage
 
 `make lint`, `make test` and `make elab` cover both blocks, and
 `make lint-pta`, `make test-pta` and `make elab-pta` (or the same with
-`-lhr`) run one block alone. `make coverage` and the proofs of `make formal`
-cover Tychy-PTA only, apart from the proof behind one Tychy-LHR mutant, and
-`make mutants` runs the mutant tables of both blocks.
+`-lhr`) run one block alone. `make coverage` covers Tychy-PTA only, `make
+formal` runs the proofs of both blocks, and `make mutants` runs the mutant
+tables of both blocks.
 
 For Tychy-PTA, `make lint` runs Verilator and slang on all four builds
 (BIAS_EN and RADIUS_EN each 0 or 1). `make test` runs the model's self-tests, the unit
