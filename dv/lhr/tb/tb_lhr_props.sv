@@ -74,7 +74,7 @@ module tb_lhr_props
   localparam logic [1:0] ST_FULL = 2'd2;
   localparam logic [1:0] ST_PROC = 2'd3;
   localparam int unsigned W1 = RECORD_W / 2;
-  localparam int unsigned RANGE_BOUND = 64;
+  localparam int unsigned RANGE_BOUND = 48;
   localparam int unsigned PUBLISH_BOUND = 256;
   localparam int unsigned B_WAIT = 64;
 
