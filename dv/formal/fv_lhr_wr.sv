@@ -137,7 +137,6 @@ module fv_lhr_wr
   logic [RING_INDEX_W-1:0] issued_r;
   logic [QCNT_W-1:0]       lost_r;
   logic [RING_INDEX_W-1:0] lost_records_r;
-  logic [RING_INDEX_W-1:0] taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -161,12 +160,6 @@ module fv_lhr_wr
         lost_records_r <= lost_records_r + RING_INDEX_W'(queue_r[head_r]);
       end
     end
-  end
-
-  // Records taken since reset, for the progress task
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) taken_r <= '0;
-    else if (rec_fire) taken_r <= taken_r + ONE;
   end
 
   // Callers: the registers give a legal ring, static while enabled, start only when the block
@@ -209,6 +202,14 @@ module fv_lhr_wr
   end
 
 `ifdef PROGRESS
+  // Count the records taken since reset
+  logic [RING_INDEX_W-1:0] taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) taken_r <= '0;
+    else if (rec_fire) taken_r <= taken_r + ONE;
+  end
+
   // Memory takes AW and W at once and answers within 64 cycles of the last W beat, the reader
   // is still and the ring has room for every record taken, and nothing stops or halts
   logic [TIME_W-1:0] b_wait_r;
