@@ -725,8 +725,9 @@ lane against a shadow histogram counted at the histogram's input, every
 channel's records against the returns taken, every column record against
 the metadata and its point count, and every burst and published index of
 the writer. Two progress checks are added there. A column record leaves
-ranging within 64 cycles of its four end marks, and the writer publishes a
-column record within 256 cycles of taking it. Each wait is checked only
+ranging within 48 cycles of its four end marks, as in the proof, and the
+writer publishes a column record within 256 cycles of taking it, the
+publication figure of the specification applied to the writer alone. Each wait is checked only
 while its conditions hold throughout (the writer ready, no halt or stop, no
 cycle with the ring full, and every response within 64 cycles of its last
 beat), so tests with slow memory or a slow reader check it rarely.
@@ -734,12 +735,12 @@ beat), so tests with slow memory or a slow reader check it rarely.
 The proofs do not cover the peak lanes, so the end-to-end time from a COLUMN
 beat to its column record is not proved, and the process pass and
 publication figures rest on the target tests. The writer's publication bound
-was attempted with PDR and did not finish in 400 s, so it is checked in
+was attempted with PDR and with BMC and neither finished, so it is checked in
 simulation only.
 
 The whole top-level suite passed with these assertions bound (``python3
-dv/lhr/run_tests.py -j 2``, 49 passed, 598 s of wall time on a shared,
-heavily loaded machine). The bound assertions were shown to fire: with the
+dv/lhr/run_tests.py -j 2``, 49 passed, 294 s of wall time on a shared
+machine). The bound assertions were shown to fire: with the
 ranging bound set to 10 cycles, ``basic`` failed on ``s_range_bound``.
 
 Readings of the specification
