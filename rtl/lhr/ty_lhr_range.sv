@@ -434,14 +434,16 @@ module ty_lhr_range
                 || tof_valid || tof_busy || coord_valid || coord_busy || o_rec_valid;
 
 `ifndef SYNTHESIS
+  // A stop flushes at the next edge, so a hold is checked only from a cycle without one. The
+  // disable alone misses the flush, because it sees the registered stop after it has fallen.
   a_meta_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    i_meta_valid && !o_meta_ready |=> i_meta_valid && $stable(
+    i_meta_valid && !o_meta_ready && !i_stop |=> i_meta_valid && $stable(
       i_meta
   ));
   a_rec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+    o_rec_valid && !i_rec_ready && !i_stop |=> o_rec_valid && $stable(
       o_rec
   ));
   a_end_marks_together :
@@ -468,23 +470,23 @@ module ty_lhr_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halted || halted_r |-> o_ret_ready == '0);
   a_div_buf_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    diff_valid_r && !front_advance |=> diff_valid_r && $stable(
+    diff_valid_r && !front_advance && !i_stop |=> diff_valid_r && $stable(
       div_in_nxt
   ));
   a_tof_buf_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    sub_valid && !div_advance |=> sub_valid && $stable(
+    sub_valid && !div_advance && !i_stop |=> sub_valid && $stable(
       tof_side_in
   ));
   a_coord_buf_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    range_valid && !tof_advance |=> range_valid && $stable(
+    range_valid && !tof_advance && !i_stop |=> range_valid && $stable(
       coord_in_nxt
   ));
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
     a_ret_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-      i_ret_valid[lane] && !o_ret_ready[lane] |=> i_ret_valid[lane] && $stable(
+      i_ret_valid[lane] && !o_ret_ready[lane] && !i_stop |=> i_ret_valid[lane] && $stable(
         i_ret[lane]
     ));
   end
