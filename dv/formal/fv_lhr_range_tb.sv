@@ -68,10 +68,8 @@ module fv_lhr_range_tb;
     end else if (stop) begin
       // Hold everything through the cycle after a stop
     end else if (($urandom % 5000) == 0) begin
-      // Take the waiting record in the stop cycle. The unit's own hold assertion, disabled by
-      // the stop pulse, sees that pulse already gone in this simulator and would flag the flush.
-      stop      <= 1'b1;
-      rec_ready <= 1'b1;
+      // Stop at random, with whatever waits at either end
+      stop <= 1'b1;
     end else begin
       if (!stop && meta_valid && !u_h.meta_ready) begin
         meta_valid <= 1'b1;
