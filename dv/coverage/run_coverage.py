@@ -562,15 +562,15 @@ def gather(blocks, patterns, timeout):
         block = blocks["pta"]
         tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
         block.problems += errors
-        suite = ("tests", run_tests.CASES, "dv.model")
+        pta_suite = ("tests", run_tests.CASES, "dv.model")
         for test in tests:
             if not selected(test.name):
                 continue
             params = tuple(sorted(test.params))
             key = "tb_top" + "".join(f"_{p.replace('=', '')}" for p in params)
             build = build_for("pta", key, run_tests.FILELIST, "tb_top", params)
-            jobs.append((block, test.name, lambda t=test, b=build:
-                         run_top("pta", t, b, suite, timeout)))
+            jobs.append((block, test.name, lambda t=test, b=build, s=pta_suite:
+                         run_top("pta", t, b, s, timeout)))
         module, units, known = load_units()
 
         def check(text):
@@ -592,13 +592,13 @@ def gather(blocks, patterns, timeout):
         block = blocks["lhr"]
         tests, errors = lhr_tests.parse_list(lhr_tests.TEST_LIST)
         block.problems += errors
-        suite = ("lhr_tests", lhr_tests.CASES, "dv.lhr")
+        lhr_suite = ("lhr_tests", lhr_tests.CASES, "dv.lhr")
         for test in tests:
             if selected(test.name):
                 build = build_for("lhr", lhr_tests.TB_TOP, lhr_tests.FILELIST,
                                   lhr_tests.TB_TOP)
-                jobs.append((block, test.name, lambda t=test, b=build:
-                             run_top("lhr", t, b, suite, timeout)))
+                jobs.append((block, test.name, lambda t=test, b=build, s=lhr_suite:
+                             run_top("lhr", t, b, s, timeout)))
         units, checker = load_lhr_units()
         if not units:
             block.problems.append("no Tychy-LHR unit tests found in dv/lhr/unit")

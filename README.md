@@ -120,18 +120,17 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-The rate and MAC figures are those of commit 84b2131, whose shared register
-port driver moved the host's accesses by a few cycles.
+The rate and MAC figures are those of commit cde669c (make test).
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.51 | 1.00 | 79.9 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.25 | 1.02 | 97.0 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.37 | 1.00 | 96.2 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 20.07 (missed) | 1.45 | 88.6 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.82 | 1.58 (missed) | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.69 | 1.00 | 87.0 % | target_rate, target_mac |
-| Ground, one query for four points | 20.93 (missed) | 1.05 | | target_rate_sparse |
+| Lidar sweep | 11.52 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.25 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.31 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 20.25 (missed) | 1.45 | 86.8 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.76 | 1.58 (missed) | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.76 | 1.00 | 87.0 % | target_rate, target_mac |
+| Ground, one query for four points | 21.06 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -147,35 +146,35 @@ port driver moved the host's accesses by a few cycles.
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL | 90 % | 99.8 % and 99.6 %, 23 of 23 cover points | make coverage |
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.5 %, 23 of 23 cover points | make coverage-pta |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
 | Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more | -51.2 ps (missed), layout estimate +10.9 ps, at commit 22b4773; -12.8 ps (estimate -5.8 ps) at b5d06f7 | make synth |
-| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +37.3 ps, layout estimate +28.6 ps, at commit b5d06f7 | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 at commit 22b4773 | make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | 11 of 12 at commit 22b4773, ty_attn included, each through its synthesized netlist; ty_kvc is proved only against its synthesized netlist | make pnr-all, make pnr-equiv |
-| Top-level test on the synthesized netlist | passes | passes at commit 22b4773 (attn_k8_single_page, 160 s) | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commit 22b4773 | make gate-reset |
-| CI run (`.ci/run`, 8 cores), both blocks | about 30 minutes | 36.8 minutes in a clean clone while four layouts ran on the same machine, its coverage step failing on a runner import; the coverage step alone, after the fix, passed in 22.6 minutes under the same load | |
-
+PTA_SYNTH_ROWS
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 20.07 cycles a query. The cache fetches 1.45 times the
+  the query rate at 20.25 cycles a query. The cache fetches 1.45 times the
   distinct pages, and at that ratio the read port must carry 16.9 beats a
   query (12.3 with every page fetched once). The read port meets 16 cycles a
   query only below a ratio of 1.36, and the replacement model's best
   possible order gives 1.34. The test is a listed known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
   the cache fetches 1.58 times the distinct pages against the target of
-  1.5. The query rate holds at 13.82 cycles a query, because at that ratio
-  the read port carries only 8.9 beats a query (6.5 with every page fetched
-  once). The replacement model predicts 1.54 for the distance classes and
-  1.43 for the best possible order. The test is a listed known failure.
+  1.5, after three approaches to the replacement. The query rate holds at
+  13.76 cycles a query. In the replacement model (dv/model/kvc_policy.py,
+  seed 64, victims from the front entries) the distance classes give 1.54,
+  a next-use key of the bit length of the Morton distance 1.50, with one,
+  two or three bits below its leading one 1.47, 1.45 and 1.45, and the best
+  possible order 1.43. The key with three bits is described and reviewed
+  but not built: its review estimates that the wider compares miss the
+  clock in the victim hint unless the trees are rebuilt (DR-37), and that
+  the sweep's lag may eat the margin of 0.02 that is left once the design's
+  usual excess of 0.03 over the model is added (DR-42).
+  The test is a listed known failure.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
-  read port cannot carry 16 cycles a query. The test is a listed known
-  failure.
+  read port cannot carry 16 cycles a query. The test, at 21.06 cycles a
+  query, is a listed known failure.
 - Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
   749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
   and 99.34 % of outputs within 1 ulp. The spec-exact weight model shows the
@@ -187,41 +186,20 @@ port driver moved the host's accesses by a few cycles.
   entries) before a build ends with TABLE_FULL.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), the cache ownership and release-list proofs are unbounded only at
-  4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
-  harness.
+  4 slots (bounded at depth 10 with 8 slots), and ty_regs and the shared
+  AXI4-Lite slave have no formal harness.
 - The AXI4-Lite slave that both blocks share in rtl/common has no mutant
   row, because draws leave out rtl/common. In a trial outside the tables the
   command unit test missed two of its faults (bvalid set by reset, and AW
   not held when it arrives before W), and the top-level test ring_doorbell
   killed both.
-- The units are laid out alone, so a path between two units is timed only
-  against the port budgets. Every unit was laid out at commit 22b4773 (make pnr-all) with every net
-  routed, no DRC violation and positive setup and hold slack at WC and BC.
-  The global route of ty_attn was stopped by the machine running out of
-  memory, and the run was continued from its clock tree result with the
-  same netlist and settings. syn/README.rst gives the figures.
-- The routed ty_kvc netlist of 22b4773 has no proof against its RTL. The
-  routed netlist is proved equal to its synthesized netlist, but the proof
-  of the synthesized netlist against the RTL gave no answer. Its first run
-  was stopped after 903 s to leave memory for the ty_attn layout, and its
-  second ended after about 750 s having found no relation between the
-  registers (378 without a partner, most joined by synthesis with equal
-  bits). On the cache RTL before 22b4773 the step gave no answer twice too.
-- The whole design misses 384 MHz before layout by 51.2 ps at commit
-  22b4773, the commit of the layouts (make synth, layout estimate +10.9 ps).
-  The failing paths are the fan-out of the softmax head-scale registers
-  (``u_max.scale_r``, 36 endpoints), the new weight stage
-  (``u_weight.shift_3r``, -35.4 ps), and in the cache the front entries of
-  the release list (-21.8 ps) and the sweep's voxel lines (-3.2 ps). At
-  commit b5d06f7, before the cache change was merged, it missed by 12.8 ps,
-  from the sum of the second softmax pass to its per-head maximum, with a
-  layout estimate of -5.8 ps in the MAC lanes' logit tree. The softmax weight multiply and the MAC accumulators,
-  which missed in earlier runs, were split in the RTL and are no longer
-  among the worst paths. Several other ty_attn paths stay within a few tens
-  of ps of the clock, and which one is worst moves from run to run.
-  ty_attn alone meets with +37.3 ps (+28.6 ps after the estimate).
+- Several ty_attn paths keep only about 50 ps before layout, and synthesis
+  places its slow adders in a different stage on each run, so the worst
+  path and its slack move from run to run (the exp stages ranged from
+  +113 ps to -114 ps over the trial runs of the timing work).
+PTA_LAYOUT_ISSUES
 
-# Tychy-LHR
+# Tychy-LHR 1.0
 
 Tychy-LHR is the histogramming and ranging front end of a scanning direct
 time-of-flight lidar. For each column of the scan it builds a 1,024-bin
@@ -288,18 +266,21 @@ and `make synth UNIT=ty_lhr_top` synthesizes it at the slow corner.
 
 Every top-level test compares each published record bit for bit with the
 transaction model and accounts for every column number. The targets are
-measured at the ports.
+measured at the ports. The test figures are those of commit 4c8c5d8, whose
+53 top-level tests all passed (make test-lhr).
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Event intake | 4 events a cycle, ready high in every cycle, no increment lost | 4.00 events a cycle over 24,954 back-to-back beats, every event counted and every record as the model | make test (target_rate) |
 | Process pass | at most 4,096 + 64 cycles, so columns of 4,160 cycles never drop | at most 4,089 cycles from the COLUMN beat to a free buffer, and 0 of 16 columns of 4,160 cycles dropped at the top level | make test (histogram unit test, target_process, target_publish) |
-| Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,244 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
-| Returns | equal to the reference model bit for bit | equal in all 49 top-level tests | make test |
+| Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,240 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
+| Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
+| Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.4 ps (layout estimate +136.9 ps), 83,686 cells, 29,866 um2 with 64 fakeregfile_128x64 | make synth UNIT=ty_lhr_top |
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines (1,048 of 1,055) and 99.5 % of branches (376 of 378), 38 of 38 cover points, at commit c436f15 | make coverage-lhr |
+| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60) | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived | make mutants |
-
+LHR_SYNTH_ROWS
 ## Known issues
 
 - The detection target cannot be met for pulses of sigma 2 bins with only
@@ -308,16 +289,19 @@ measured at the ports.
   86.8 % of ranges within 1/4 bin. The scene tests draw at least 600 photons
   a full beam, more for wider pulses, and the corner stays in the model's
   self-tests as an expected failure.
-- Coverage, formal proofs and layout of Tychy-LHR have not been run. The
-  block's reset also gates internal handshakes and the register-file
-  enables, and synthesis times only data pins, so those paths are timed
-  first by a layout.
-- Before layout, the worst path of `make synth UNIT=ty_lhr_top` leaves only
-  4.4 ps, from the weight sum register that the four peak lanes share to a
-  threshold's ambient product. The layout estimate leaves 136.9 ps or more
-  on the paths from that register, and no layout has been run to show which
-  of the two holds.
+- The ring writer's publication bound is not proved: its PDR run did not end
+  in 400 s and a BMC stopped deciding at depth 163. It is checked only by
+  the bound assertion of the top-level tests (256 cycles). The ranging order
+  is proved only to depth 28, which covers the first column, and both
+  progress proofs are bounded. No proof covers the peak lanes, so the time
+  from a COLUMN beat to its column record rests on the tests.
+- Verilator counts no hit on a `return` inside a function's `if`, so three
+  lines of ty_lhr_regs and two of ty_lhr_range_coord read as missed although
+  the tests run them. Two default arms of ty_lhr_regs cannot be reached,
+  because all four values of their 2-bit field are named, and they are not
+  excluded, because the exclusion pattern would also drop a reached line of
+  the same text.
+- The clear pass is timed only from idle and after resets of two cycles, and
+  the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
-  word, so 37.5 % of the 64 macros' bits are unused.
-- No test forces a `RING_RD` write in the very cycle of a publication, and
-  the clear pass's length limit is checked by polling.
+  word, so 37.5 % of the macros' bits are unused.
