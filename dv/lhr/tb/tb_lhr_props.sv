@@ -364,7 +364,23 @@ module tb_lhr_props
     w_last_ok = w_known && (i_wlast == (w_beat + 1 == 2 * queue[w_done]));
   end
 
+  // Publish from the burst at the head before the response pops it. Both steps stay in one block,
+  // because simulators order two blocks on one edge differently.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      pub        <= '0;
+      pub_seen_r <= '0;
+      frozen     <= 1'b0;
+      issued     <= '0;
+    end else begin
+      if (b_fire && !frozen && queue.size() != 0) begin
+        if (i_bresp == RESP_OKAY) pub <= pub + RING_INDEX_W'(queue[0]);
+        else frozen <= 1'b1;
+      end
+      pub_seen_r <= pub;
+      if (aw_fire) issued <= issued + aw_records;
+    end
+
     if (!i_rst_n) begin
       queue.delete();
       w_done = 0;
@@ -385,22 +401,6 @@ module tb_lhr_props
         if (w_done != 0) w_done = w_done - 1;
       end
       if (aw_fire) queue.push_back(int'(aw_records));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      pub        <= '0;
-      pub_seen_r <= '0;
-      frozen     <= 1'b0;
-      issued     <= '0;
-    end else begin
-      if (b_fire && !frozen && queue.size() != 0) begin
-        if (i_bresp == RESP_OKAY) pub <= pub + RING_INDEX_W'(queue[0]);
-        else frozen <= 1'b1;
-      end
-      pub_seen_r <= pub;
-      if (aw_fire) issued <= issued + aw_records;
     end
   end
 
