@@ -1,8 +1,11 @@
 rtl/lhr/ty_lhr_pkg.sv
 rtl/common/models/fakeregfile_64x64.sv
+dv/common/tb_rand_pkg.sv
+dv/common/tb_text_pkg.sv
 dv/lhr/tb/tb_lhr_pkg.sv
 dv/lhr/tb/tb_lhr_mem.sv
 dv/lhr/tb/tb_lhr_sensor.sv
+dv/common/tb_axil_host.sv
 dv/lhr/tb/tb_lhr_host.sv
 dv/lhr/tb/tb_lhr_check.sv
 dv/lhr/tb/tb_lhr_top.sv
