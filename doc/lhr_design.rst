@@ -227,19 +227,20 @@ AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
      - ``RING_SIZE`` to the AW address
      - ``make synth UNIT=ty_lhr_wr``
    * - ``ty_lhr_top``
-     - 4.4 ps
-     - Weight sum to the high ambient product in a peak lane's threshold
-       sequencer
+     - 4.3 ps
+     - Ranging side data to the high part of z (``u_range.u_coord.side_r``
+       to ``z_hi_r``, 36 levels)
      - ``make synth UNIT=ty_lhr_top``
 
-The whole block takes 83,686 cells and 29,865.8 um2, of which its 64
-``fakeregfile_128x64`` macros take 17,612 um2, and no path misses the clock.
-The worst path starts at the weight sum register, which synthesis shares
-among the four lanes, and before repair that register drives 17 pins
-directly. The synthesis report's estimate of the layout, which counts the
-buffers that layout will add, leaves 136.9 ps, on a path from the same
-register. These figures come from synthesis alone, and no layout of the
-block was run for them.
+The whole block, synthesized at commit 1dd5d4f, takes 84,426 cells and
+41,775 um2 with 128 ``fakeregfile_64x64`` macros, and no path misses the
+clock. Its worst path before repair leaves 4.3 ps, and the synthesis
+report's estimate of the layout, which counts the buffers that layout will
+add, leaves 106.4 ps. Which path is worst moves between runs: the run before
+the register files changed shape ended at the weight sum register that the
+four peak lanes share, with 4.4 ps. Every unit of the block was laid out at
+the same commit with positive setup and hold slack at both corners, as the
+synthesis and layout guide gives.
 
 The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
 together against a memory with random ready and response delays, on six
