@@ -106,10 +106,14 @@ These targets run outside CI:
 | `make pnr-all`, `make pnr-report` | Lays out every unit in turn and prints the layout figures |
 | `make gate-test` | Runs attn_k8_single_page on the synthesized netlist, from unknown values |
 | `make gate-reset` | Checks that the netlist leaves reset from unknown values with every control output known |
+| `make pnr-all-lhr`, `make pnr-report-lhr` | Lays out every Tychy-LHR unit and prints its layout figures |
+| `make gate-test-lhr`, `make gate-reset-lhr` | The two gate-level runs on the netlist of `make synth UNIT=ty_lhr_top` |
 
-The whole design is about 1.6 million cells, far past what one layout run
-takes, so it is laid out unit by unit from one configuration and one set of
-constraints. The tools behind each step are listed in tools/README.rst.
+The whole design is about 1.7 million cells and Tychy-LHR about 84,000, both
+past what one layout run takes, so each is laid out unit by unit from one
+configuration and its own set of constraints. ty_kvc is proved equal to its
+RTL submodule by submodule. The tools behind each step, and how the proof is
+split, are listed in tools/README.rst.
 
 ## Measured results
 
@@ -146,10 +150,16 @@ The rate and MAC figures are those of commit cde669c (make test).
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.5 %, 23 of 23 cover points | make coverage-pta |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | make mutants |
-| Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12 | make formal |
-PTA_SYNTH_ROWS
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.7 %, 23 of 23 cover points, at commit d40b8f9 | make coverage |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived, at commit d40b8f9 | make mutants |
+| Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12, at commit d40b8f9 | make formal |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +3.5 ps, layout estimate +13.9 ps, 1,655,947 cells, at commit cde669c | make synth |
+| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_regs, ty_kvc and ty_attn, whose RTL changed, at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | all 12, ty_regs, ty_kvc and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
+| Top-level test on the synthesized netlist | passes | passes at commit cde669c (attn_k8_single_page, 222 s) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commit cde669c | make gate-reset |
+| CI run (`.ci/run`) with `JOBS=2`, both blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 40.1 minutes of wall time and 140.0 minutes of CPU time on 8 cores, at commit d40b8f9; no 8-core run of this commit was made, and the last one, before Tychy-LHR's coverage and proofs, took 22.8 minutes | .ci/run |
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
@@ -197,7 +207,18 @@ PTA_SYNTH_ROWS
   places its slow adders in a different stage on each run, so the worst
   path and its slack move from run to run (the exp stages ranged from
   +113 ps to -114 ps over the trial runs of the timing work).
-PTA_LAYOUT_ISSUES
+- The whole design meets the clock before layout by only 3.5 ps (layout
+  estimate +13.9 ps) at commit cde669c (make synth). The stream readers'
+  address adders, the fan-out of the softmax weight stage's control register
+  and several ty_attn stages move by tens of ps from run to run.
+- The units are laid out alone, so a path between two units is timed only
+  against the port budgets. ty_attn holds hold by only 1.7 ps at WC and
+  1.1 ps at BC. syn/README.rst gives the figures of every layout.
+- ty_kvc is proved equal to its RTL by hierarchy with two weakened steps:
+  ty_kvc_banks without the glitch check, and the top with the read of one
+  FIFO past its end taken as don't care, because only the reset keeps its
+  index in range and no proof from reset ended within 1,800 s.
+- No routed netlist has been simulated.
 
 # Tychy-LHR 1.0
 
@@ -277,10 +298,14 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
-| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines (1,048 of 1,055) and 99.5 % of branches (376 of 378), 38 of 38 cover points, at commit c436f15 | make coverage-lhr |
-| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60) | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived | make mutants |
-LHR_SYNTH_ROWS
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit d40b8f9 | make coverage |
+| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit d40b8f9 | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit d40b8f9 | make mutants |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.3 ps (layout estimate +106.4 ps), 84,426 cells, 41,775 um2 with 128 fakeregfile_64x64, at commit 1dd5d4f | make synth UNIT=ty_lhr_top |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 at commit 1dd5d4f, the RTL of cde669c, smallest setup slack +336.5 ps and hold slack +16.6 ps | make pnr-all-lhr |
+| Routed netlists proved equal to their RTL | all 6 | all 6 at commit 1dd5d4f, each through its synthesized netlist | make pnr-all-lhr |
+| Top-level test on the synthesized netlist | passes | passes at commit 1dd5d4f (basic, 17 s) | make gate-test-lhr |
+| Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1dd5d4f | make gate-reset-lhr |
 ## Known issues
 
 - The detection target cannot be met for pulses of sigma 2 bins with only
@@ -304,4 +329,4 @@ LHR_SYNTH_ROWS
 - The clear pass is timed only from idle and after resets of two cycles, and
   the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
-  word, so 37.5 % of the macros' bits are unused.
+  word, so 37.5 % of the bits of the 128 register-file macros are unused.
