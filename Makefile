@@ -14,6 +14,7 @@ JOBS      ?= $(shell nproc)
 .PHONY: all lint test elab test-model test-unit test-top formal mutants coverage clean
 .PHONY: lint-pta lint-lhr test-pta test-lhr elab-pta elab-lhr mutants-pta mutants-lhr
 .PHONY: coverage-pta coverage-lhr
+.PHONY: lint-fps elab-fps test-fps test-fps-model test-fps-unit test-fps-top mutants-fps
 .PHONY: test-lhr-model test-lhr-unit test-lhr-top
 
 all: lint test elab
@@ -82,6 +83,19 @@ elab-lhr: ELAB_TOP := ty_lhr_top
 elab-lhr:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -f $(LHR_F)
+
+# Tychy-FPS: one build, its model's self-tests, unit testbenches and top-level tests
+FPS_F := rtl/ty_fps.f
+
+lint-fps:
+	@echo "lint ty_fps_top"
+	$(VERILATOR) --lint-only -Wall rtl/lint/fps.vlt -f $(FPS_F) --top-module ty_fps_top
+	$(SLANG) -q -f $(FPS_F) --top ty_fps_top
+
+elab-fps: ELAB_TOP := ty_fps_top
+elab-fps:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) $(ELAB_MACRO_ARGS) -f $(FPS_F)
 
 # Formal proofs and the simulation of their harnesses
 formal:

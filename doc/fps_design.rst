@@ -1,0 +1,142 @@
+Tychy-FPS design
+================
+
+Tychy-FPS is built from eight units in ``rtl/fps``, with the FIFOs, skid
+buffers, AXI4-Lite slave and RAM wrappers of ``rtl/common``. Types, widths
+and register offsets are in ``ty_fps_pkg``. The file list ``rtl/ty_fps.f``
+builds the block alone.
+
+=====================  ==============================
+Unit                   Top module
+=====================  ==============================
+Registers              ``ty_fps_regs``
+Control                ``ty_fps_ctl``
+Input reader           ``ty_fps_rd``
+Voxel pass             ``ty_fps_vox``
+Accumulation, finish   ``ty_fps_accum``
+Point store            ``ty_fps_store``
+Distance lanes         ``ty_fps_lanes``
+Record writer          ``ty_fps_wr``
+=====================  ==============================
+
+.. code-block:: text
+
+   AXI4-Lite ◄──► ty_fps_regs ──► ty_fps_ctl (phases, checks, drain)
+                                     │ start, stop, phase handshakes
+   AXI4 read ──► ty_fps_rd ──► ty_fps_vox (key, hash table, slots) ──► ty_fps_accum (sums, finish)
+                    │ SAMPLE mode: appends                                 │ appends   │ voxel records
+                    └──────────────────► ty_fps_store (32 banks) ◄────────┘           │
+                                            ▲ │ 64 entries every other cycle          │
+                                            │ ▼                                       │
+                                         ty_fps_lanes (32 lanes, argmax) ──► ty_fps_wr ◄┘ ──► AXI4 write
+
+Unit interfaces
+---------------
+
+Every stream between units is a valid/ready handshake, and a transfer takes
+place in a cycle in which both are high. ``stop`` is high from the cycle in
+which a job enters ``DRAIN`` until it leaves it. While ``stop`` is high every
+unit drops its stream inputs (taking them with ready high), issues nothing,
+and returns to idle. The job configuration ``job`` (``job_t``) is static
+while ``BUSY`` is 1, because the registers refuse writes to it, so units read
+their fields from it directly.
+
+.. list-table:: Control and the units
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Meaning
+   * - ``start``, ``abort``
+     - One cycle each, from ``ty_fps_regs`` in the cycle of the CTRL write.
+       ``start`` only while not busy
+   * - ``rd_start``
+     - One cycle. The reader fetches ``job.count`` points from
+       ``job.in_addr`` and delivers them as pairs, the last pair flagged
+   * - ``rd_idle``
+     - No read is outstanding and no point is waiting to be delivered
+   * - ``rd_error``, ``wr_error``
+     - One cycle, at a response other than OKAY
+   * - ``vox_start``
+     - One cycle, at the start of a voxel pass, only while ``clearing`` is
+       low. The pass counts slots from 0
+   * - ``vox_done``
+     - One cycle, when the point flagged last has been handed to the
+       accumulation unit. ``voxels`` then holds V and ``start_slot`` the slot
+       of point ``job.start_index``. The clear starts in the next cycle
+   * - ``vox_full``
+     - One cycle, at the point that found no room. Nothing of that point
+       goes on. The clear starts once ``stop`` has dropped the pass
+   * - ``clearing``
+     - The table clear runs
+   * - ``acc_idle``
+     - The accumulation pipeline holds no point and no write
+   * - ``finish_start``, ``finish_done``
+     - The finish pass over ``voxels`` slots. Done when the last voxel
+       record has been taken by the writer and the last entry by the store
+   * - ``capture_index``
+     - The entry whose point the store keeps for the lanes as the first
+       sample (S in ``SAMPLE`` mode, ``start_slot`` otherwise)
+   * - ``smp_start``, ``smp_entries``, ``smp_count``, ``smp_first``
+     - One cycle, with C, T and s_0. The lanes write T sample records
+   * - ``smp_done``, ``smp_idle``
+     - The last sample record has been taken by the writer; the lanes hold
+       nothing
+   * - ``wr_idle``
+     - The writer holds no record and no burst is outstanding
+
+Points reach the voxel pass, or in ``SAMPLE`` mode the store, as pairs
+(``pair_t``). Lane 0 of a pair is point ``index`` and lane 1 point
+``index + 1``. At 8-byte stride a pair is one beat and both lanes are valid
+except perhaps in the last beat. At 16-byte stride only lane 0 is valid.
+
+The voxel pass hands the accumulation unit one point a cycle
+(``vox_point_t``) with its slot and a flag for the point that opened the
+voxel.
+
+The store takes appended entries (``append_t``), one or two a cycle, in
+index order from 0. An appended entry gets the distance 2^34 - 1 and a clear
+taken flag. The append flagged last ends the run, and the next append starts
+again from index 0.
+
+The store has three ports, each used in its own phases:
+
+* The accumulation port (voxel pass and finish): one read of a bank word
+  with its data one cycle later, and one write of a bank word, in the same
+  cycle only to different banks.
+* The append port (load and finish): described above. Its ready can fall
+  while the store waits for a bank.
+* The wide port (sampling): a read of one row of every bank, 64 entries,
+  with its data one cycle later, and a write of one row with an enable for
+  each bank. A read and a write never share a cycle.
+
+Records reach the writer as 128-bit beats (``rec_t``) from the finish pass
+(voxel records) and from the lanes (sample records). The record flagged last
+closes its array, so the writer sends what it holds.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Memory
+     - Shape
+     - Mapping
+   * - Hash table
+     - 2 tables x 16 banks x 256 rows x 252 bits
+     - One fakeram7_256x256 a bank through ``ty_ram_sp``. A row holds one
+       bucket of four entries (valid, 48-bit key, 14-bit slot)
+   * - Point store
+     - 32 banks x 256 rows x 256 bits
+     - One fakeram7_256x256 a bank. A row holds two entries, i and i + 32
+   * - First-index array
+     - 16,384 x 20 bits
+     - fakeram7_2048x39 macros through ``ty_ram_sp``
+
+Entry i of the store sits in bank i mod 32, row i / 64, and in the upper half
+of the row when bit 5 of i is set. A store entry holds either the sampling
+entry (``fps_entry_t``: point, 34-bit distance, taken flag) or during the
+voxel pass the accumulation entry (``acc_entry_t``: 20-bit count and three
+36-bit sums, or in ``FIRST`` mode the count and the first point).
