@@ -123,11 +123,13 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner.
-# Units of Tychy-LHR (UNIT=ty_lhr_top) take its file list and constraints.
+# Units of Tychy-LHR (UNIT=ty_lhr_top) and Tychy-FPS (UNIT=ty_fps_top) take their own file list
+# and constraints.
 UNIT      ?= ty_pta_top
 lhr_unit   = $(filter ty_lhr_%,$(UNIT))
-SYNTH_F   ?= $(if $(lhr_unit),$(LHR_F),$(RTL_F))
-SYNTH_SDC ?= $(if $(lhr_unit),syn/ty_lhr.sdc,syn/ty_pta.sdc)
+fps_unit   = $(filter ty_fps_%,$(UNIT))
+SYNTH_F   ?= $(if $(lhr_unit),$(LHR_F),$(if $(fps_unit),$(FPS_F),$(RTL_F)))
+SYNTH_SDC ?= $(if $(lhr_unit),syn/ty_lhr.sdc,$(if $(fps_unit),syn/ty_fps.sdc,syn/ty_pta.sdc))
 SYNTH_DIR := $(BUILD)/synth/$(UNIT)
 PNR_DIR   := $(SYNTH_DIR)/pnr
 
