@@ -140,3 +140,33 @@ of the row when bit 5 of i is set. A store entry holds either the sampling
 entry (``fps_entry_t``: point, 34-bit distance, taken flag) or during the
 voxel pass the accumulation entry (``acc_entry_t``: 20-bit count and three
 36-bit sums, or in ``FIRST`` mode the count and the first point).
+
+Changes from the architecture
+-----------------------------
+
+The block follows the agreed architecture except in the points below, each
+of which the architecture left open or got wrong for the memories at hand.
+
+* A new voxel's slot is read before it is written. The architecture writes a
+  new slot without a read, but a store row holds two entries (slots s and
+  s xor 32) and the macros have no write mask, so writing a new slot blind
+  would destroy its row partner. Every point therefore takes the
+  read-modify-write path, and a new slot starts from zero in the modify
+  stage. The row partner's half is written back as it was read or forwarded.
+* Loads and the finish pass append entries through a half-row buffer in the
+  store. The architecture writes the input "straight into the store, two
+  entries a cycle", which has the same write-mask problem. The store keeps
+  the lower-half entries of the current 64-entry stripe (32 entries) and
+  writes a bank's row when its upper-half entry arrives, then writes the
+  rows that hold only a lower half after the last entry. The rate stays two
+  entries a cycle.
+* Each choice table of the hash table is split into 16 banks by the low four
+  bits of the bucket, one of the two ways the architecture offers, so that
+  an insert's write meets the next lookup only when both fall in one bank of
+  one table.
+* The bucket hash is a fixed XOR matrix (doc/fps_interface.rst, Hash table
+  placement), because the architecture names no hash and a test model must
+  place keys exactly to predict ``VOXEL_FULL``.
+* An abort sets ``STATUS.ABORTED`` and no interrupt, and the first sample
+  record carries the distance 0xFFFFFFFF. The architecture does not say
+  either.
