@@ -164,7 +164,7 @@ of which the architecture left open or got wrong for the memories at hand.
   bits of the bucket, one of the two ways the architecture offers, so that
   an insert's write meets the next lookup only when both fall in one bank of
   one table.
-* The bucket hash is a fixed XOR matrix (doc/fps_interface.rst, Hash table
+* The bucket hash is a fixed XOR matrix (Tychy-FPS interface specification, Hash table
   placement), because the architecture names no hash and a test model must
   place keys exactly to predict ``VOXEL_FULL``.
 * An abort sets ``STATUS.ABORTED`` and no interrupt, and the first sample
