@@ -28,6 +28,7 @@ UNIT_TESTS = [
     (r"^rtl/attn/", "unit/attn"),
     (r"^rtl/out/", "unit/out"),
     (r"^rtl/ty_pta_top\.sv$", "top/attn_k8_single_page"),
+    (r"^rtl/common/ty_axil_slave\.sv$", "unit/cmd"),
 ]
 
 # Cheapest test that runs each unit of Tychy-LHR, by its runner's name and one test of it
@@ -38,6 +39,7 @@ LHR_TESTS = [
     (r"^rtl/lhr/ty_lhr_range", "range/seed1"),
     (r"^rtl/lhr/ty_lhr_(regs|wr)\.sv$", "wr/seed1"),
     (r"^rtl/lhr/ty_lhr_top\.sv$", "top/basic"),
+    (r"^rtl/common/ty_axil_slave\.sv$", "wr/seed1"),
 ]
 
 HEADER = (
@@ -473,16 +475,22 @@ def candidates(path, text, type_names):
     return result
 
 
-def design_files(rev):
-    files = []
+def design_files(rev, shared=()):
+    """Units of the file list, or only the named shared files of rtl/common in it."""
+    listed = []
     for line in git_show(rev, FILE_LIST).splitlines():
         line = line.strip()
         if not line or line.startswith(("//", "#", "+", "-")):
             continue
-        if line.endswith("_pkg.sv") or line.startswith("rtl/common/"):
-            continue
-        files.append(line)
-    return files
+        listed.append(line)
+    for path in shared:
+        if not path.startswith("rtl/common/") or path.endswith("_pkg.sv"):
+            raise SystemExit(f"{path}: --shared takes only files of rtl/common")
+        if path not in listed:
+            raise SystemExit(f"{path} is not in {FILE_LIST}")
+    if shared:
+        return list(dict.fromkeys(shared))
+    return [p for p in listed if not p.endswith("_pkg.sv") and not p.startswith("rtl/common/")]
 
 
 def test_for(path):
@@ -515,6 +523,8 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="committed revision to draw from")
     parser.add_argument("--add", action="store_true",
                         help="append a new draw to an existing table")
+    parser.add_argument("--shared", action="append", default=[], metavar="FILE",
+                        help="draw only from this file of rtl/common, which draws otherwise leave out")
     parser.add_argument("--pools", action="store_true",
                         help="write the candidate lines to build/mutants/draw and stop")
     args = parser.parse_args()
@@ -534,7 +544,7 @@ def main():
     # Collect candidate lines from the committed design
     rev = subprocess.run(["git", "rev-parse", args.rev], cwd=ROOT, check=True,
                          capture_output=True, text=True).stdout.strip()
-    files = design_files(rev)
+    files = design_files(rev, args.shared)
     texts = {path: git_show(rev, path) for path in files}
     type_names = set()
     for path in [p for p in git_show(rev, FILE_LIST).split() if p.endswith("_pkg.sv")] + files:
@@ -586,7 +596,8 @@ def main():
 
     # Write the table, or append to it
     block = f" --block {args.block}" if args.block != "pta" else ""
-    command = f"python3 dv/mutants/draw.py{block} --seed {args.seed} --count {args.count}" + \
+    shared = "".join(f" --shared {path}" for path in args.shared)
+    command = f"python3 dv/mutants/draw.py{block}{shared} --seed {args.seed} --count {args.count}" + \
         (f" --rev {args.rev}" if args.rev != "HEAD" else "") + (" --add" if args.add else "")
     shuf_version = subprocess.run(["shuf", "--version"], capture_output=True,
                                   text=True).stdout.splitlines()[0]
