@@ -338,6 +338,137 @@ module tb_ty_cmd;
       fail($sformatf("%s: read %h resp %0d, expected %h", what, data, resp, value));
   endtask
 
+  // ---------------------------------------------------------------- register port checks
+  // Count requests taken and not yet answered. A response needs its request, a request
+  // waits for the previous response, and a response holds until it is taken.
+  int unsigned open_aw = 0;
+  int unsigned open_w = 0;
+  int unsigned open_ar = 0;
+  logic        b_wait = 1'b0;
+  logic [ 1:0] b_resp_held;
+  logic        r_wait = 1'b0;
+  logic [33:0] r_held;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      if (awready || wready || arready_l || bvalid_l || rvalid_l)
+        fail("register port ready or valid in reset");
+      open_aw = 0;
+      open_w  = 0;
+      open_ar = 0;
+      b_wait <= 1'b0;
+      r_wait <= 1'b0;
+    end else begin
+      if (bvalid_l && (open_aw == 0 || open_w == 0)) fail("B response without a write");
+      if (rvalid_l && open_ar == 0) fail("R response without a read");
+      if (b_wait && !(bvalid_l && bresp_l == b_resp_held)) fail("B response not held");
+      if (r_wait && !(rvalid_l && {rresp_l, rdata_l} == r_held)) fail("R response not held");
+      if (bvalid_l && bready_l && open_aw != 0 && open_w != 0) begin
+        open_aw--;
+        open_w--;
+      end
+      if (rvalid_l && rready_l && open_ar != 0) open_ar--;
+      if (awvalid && awready) open_aw++;
+      if (wvalid && wready) open_w++;
+      if (arvalid_l && arready_l) open_ar++;
+      if (open_aw > 1 || open_w > 1 || open_ar > 1 || (open_ar != 0 && (open_aw != 0 || open_w != 0)))
+        fail("register port took a request before the previous response");
+      b_wait      <= bvalid_l && !bready_l;
+      b_resp_held <= bresp_l;
+      r_wait      <= rvalid_l && !rready_l;
+      r_held      <= {rresp_l, rdata_l};
+    end
+  end
+
+  // Wait for the ready of one channel, at most a few cycles, and drop its valid
+  typedef enum {
+    CH_AW,
+    CH_W,
+    CH_AR
+  } channel_e;
+
+  function automatic logic channel_ready(channel_e channel);
+    case (channel)
+      CH_AW:   return awready;
+      CH_W:    return wready;
+      default: return arready_l;
+    endcase
+  endfunction
+
+  task automatic wait_taken(channel_e channel, string what);
+    int unsigned waited = 0;
+    do begin
+      @(posedge i_clk);
+      if (++waited > 20) begin
+        fail($sformatf("%s not taken", what));
+        break;
+      end
+    end while (!channel_ready(channel));
+    case (channel)
+      CH_AW:   awvalid <= 1'b0;
+      CH_W:    wvalid <= 1'b0;
+      default: arvalid_l <= 1'b0;
+    endcase
+  endtask
+
+  // Write with AW ahead of W by lead cycles (W ahead of AW when lead is negative), and bready
+  // held low for b_hold cycles of B
+  task automatic port_write(logic [11:0] addr, logic [31:0] data, int lead, int b_hold,
+                            string what);
+    int unsigned waited = 0;
+    awaddr   <= addr;
+    wdata_l  <= data;
+    wstrb_l  <= 4'hF;
+    bready_l <= 1'b0;
+    if (lead > 0) begin
+      awvalid <= 1'b1;
+      wait_taken(CH_AW, {what, ": AW"});
+      repeat (lead - 1) @(posedge i_clk);
+      wvalid <= 1'b1;
+      wait_taken(CH_W, {what, ": W"});
+    end else begin
+      wvalid <= 1'b1;
+      wait_taken(CH_W, {what, ": W"});
+      repeat (-lead - 1) @(posedge i_clk);
+      awvalid <= 1'b1;
+      wait_taken(CH_AW, {what, ": AW"});
+    end
+    do begin
+      @(posedge i_clk);
+      if (++waited > 20) begin
+        fail($sformatf("%s: no B response", what));
+        bready_l <= 1'b1;
+        return;
+      end
+    end while (!bvalid_l);
+    repeat (b_hold) @(posedge i_clk);
+    bready_l <= 1'b1;
+    @(posedge i_clk);
+    if (!bvalid_l || bresp_l !== 2'b00) fail($sformatf("%s: B response lost or not OKAY", what));
+  endtask
+
+  // Read with rready held low for r_hold cycles of R
+  task automatic port_read(logic [11:0] addr, int r_hold, logic [31:0] value, string what);
+    int unsigned waited = 0;
+    araddr_l  <= addr;
+    rready_l  <= 1'b0;
+    arvalid_l <= 1'b1;
+    wait_taken(CH_AR, {what, ": AR"});
+    do begin
+      @(posedge i_clk);
+      if (++waited > 20) begin
+        fail($sformatf("%s: no R response", what));
+        rready_l <= 1'b1;
+        return;
+      end
+    end while (!rvalid_l);
+    repeat (r_hold) @(posedge i_clk);
+    rready_l <= 1'b1;
+    @(posedge i_clk);
+    if (!rvalid_l || rdata_l !== value || rresp_l !== 2'b00)
+      fail($sformatf("%s: read %h resp %0d, expected %h", what, rdata_l, rresp_l, value));
+  endtask
+
   // ---------------------------------------------------------------- descriptors
   function automatic addr_t desc_addr(int unsigned index);
     return RING + addr_t'(128 * index);
@@ -634,6 +765,63 @@ module tb_ty_cmd;
     reg_read(12'h040, data, resp);
     if (data == 0 || data >= busy_cycles) fail($sformatf("PERF_BUSY %0d after PERF_CLEAR", data));
     if (flush_faults != 7) fail("a job without error raised the flush");
+
+    $display("tb_ty_cmd: register port, AW and W apart, held responses");
+    port_write(12'h024, 32'h0000_0123, 3, 0, "AW three cycles ahead of W");
+    port_read(12'h024, 0, 32'h0000_0123, "TAIL after AW ahead");
+    port_write(12'h028, 32'h0000_0456, -2, 4, "W two cycles ahead of AW");
+    port_read(12'h028, 5, 32'h0000_0456, "RELEASE after W ahead");
+    port_write(12'h024, 32'h0000_0789, 1, 3, "AW one cycle ahead of W");
+    port_write(12'h028, 32'h0000_0abc, -1, 0, "W one cycle ahead of AW");
+    port_read(12'h024, 2, 32'h0000_0789, "TAIL after AW one ahead");
+    port_read(12'h028, 0, 32'h0000_0abc, "RELEASE after W one ahead");
+
+    $display("tb_ty_cmd: reset with B waiting, then a write in the first cycle after reset");
+    awaddr   <= 12'h024;
+    wdata_l  <= 32'h0000_0321;
+    wstrb_l  <= 4'hF;
+    bready_l <= 1'b0;
+    awvalid  <= 1'b1;
+    wvalid   <= 1'b1;
+    wait_taken(CH_AW, "write before reset");
+    wvalid <= 1'b0;
+    repeat (3) @(posedge i_clk);
+    if (!bvalid_l) fail("no B response before reset");
+    i_rst_n <= 1'b0;
+    repeat (3) @(posedge i_clk);
+    bready_l <= 1'b1;
+    awaddr   <= 12'h028;
+    wdata_l  <= 32'h0000_0654;
+    awvalid  <= 1'b1;
+    wvalid   <= 1'b1;
+    i_rst_n  <= 1'b1;
+    @(posedge i_clk);
+    if (!(awready && wready)) fail("write not taken in the first cycle after reset");
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    @(posedge i_clk);
+    if (!bvalid_l) fail("no B response for the first write after reset");
+    expect_reg(12'h024, 32'h0, "TAIL reset");
+    expect_reg(12'h028, 32'h0000_0654, "RELEASE written in the first cycle after reset");
+
+    $display("tb_ty_cmd: reset with R waiting, then a read in the first cycle after reset");
+    araddr_l  <= 12'h000;
+    rready_l  <= 1'b0;
+    arvalid_l <= 1'b1;
+    wait_taken(CH_AR, "read before reset");
+    repeat (2) @(posedge i_clk);
+    if (!rvalid_l) fail("no R response before reset");
+    i_rst_n <= 1'b0;
+    repeat (2) @(posedge i_clk);
+    rready_l  <= 1'b1;
+    araddr_l  <= 12'h028;
+    arvalid_l <= 1'b1;
+    i_rst_n   <= 1'b1;
+    @(posedge i_clk);
+    if (!arready_l) fail("read not taken in the first cycle after reset");
+    arvalid_l <= 1'b0;
+    @(posedge i_clk);
+    if (!rvalid_l || rdata_l !== 32'h0) fail("first read after reset");
 
     repeat (10) @(posedge i_clk);
     if (errors == 0) $display("tb_ty_cmd: PASS");
