@@ -169,7 +169,7 @@ module ty_axil_slave #(
     write_now |=> o_s_axil_bvalid && !aw_held_r && !w_held_r);
   a_held_address_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_held_r && !write_now |=> aw_held_r && $stable(
+    i_rst_n && aw_held_r && !write_now |=> aw_held_r && $stable(
       aw_addr_r
   ));
 `endif
