@@ -1,3 +1,4 @@
++define+GATE_NETLIST
 rtl/lhr/ty_lhr_pkg.sv
 rtl/common/models/fakeregfile_64x64.sv
 dv/common/tb_rand_pkg.sv

@@ -4,6 +4,7 @@ dv/common/tb_text_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/common/tb_axil_host.sv
+dv/common/tb_axil_props.sv
 dv/tb/tb_host.sv
 dv/tb/tb_axi_check.sv
 dv/tb/tb_reset_watch.sv

@@ -5,6 +5,7 @@ dv/lhr/tb/tb_lhr_pkg.sv
 dv/lhr/tb/tb_lhr_mem.sv
 dv/lhr/tb/tb_lhr_sensor.sv
 dv/common/tb_axil_host.sv
+dv/common/tb_axil_props.sv
 dv/lhr/tb/tb_lhr_host.sv
 dv/lhr/tb/tb_lhr_check.sv
 dv/lhr/tb/tb_lhr_cover.sv
