@@ -977,6 +977,14 @@ while its conditions hold throughout (the writer ready, no halt or stop, no
 cycle with the ring full, and every response within 64 cycles of its last
 beat), so tests with slow memory or a slow reader check it rarely.
 
+The register port is the AXI4-Lite slave that Tychy-PTA shares, and its
+own properties (``dv/common/tb_axil_props.sv``, proved as ``axil``) are bound
+to it in the Tychy-LHR top-level testbench as well. With them bound,
+``regs``, ``regs_race`` and ``reset_mid_burst`` passed, and with the slave's
+AW address not held (A02 of ``dv/mutants/axil_faults.txt``) ``regs`` failed
+on ``p_write_due`` and ``s_write_due``. The rest of the suite has not been
+run with them.
+
 The proofs do not cover the peak lanes, so the end-to-end time from a COLUMN
 beat to its column record is not proved, and the process pass and
 publication figures rest on the target tests. The writer's publication bound

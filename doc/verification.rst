@@ -420,10 +420,24 @@ the write master's counting proof.
      - ``ty_kvc_lru``: an offered victim is never pinned, free slots are
        exactly the unpinned ones, the list is one ring of the linked slots
      - Proved, unbounded at 4 slots. Bounded, depth 10, at 8 slots
+   * - ``axil``
+     - ``ty_axil_slave``, shared with Tychy-LHR: nothing taken in reset,
+       responses held until taken, exactly one response a request, a write
+       to the register file once and only with both halves in, an idle
+       slave ready
+     - Proved, unbounded (abc pdr)
    * - ``sim_*``
-     - The six harness testbenches, 20,000 to 40,000 cycles each with a
+     - The seven harness testbenches, 20,000 to 40,000 cycles each with a
        reset in mid-traffic
      - Pass
+
+The properties of the AXI4-Lite slave also run in every top-level test of
+both blocks, because both top-level testbenches bind
+``dv/common/tb_axil_props.sv`` to every instance of ``ty_axil_slave``.
+With them bound, ``ring_doorbell``, ``ring_regs`` and ``ring_reset_write``
+passed, and with the slave's AW address not held (A02 of
+``dv/mutants/axil_faults.txt``) ``ring_regs`` failed on ``p_write_due`` and
+``s_write_due``. The rest of the suite has not been run with them.
 
 The write master's ordering and W-channel proofs are bounded because neither
 PDR nor k-induction with invariants on its buffer layout finished within the

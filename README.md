@@ -196,13 +196,8 @@ The rate and MAC figures are those of commit cde669c (make test).
   entries) before a build ends with TABLE_FULL.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), the cache ownership and release-list proofs are unbounded only at
-  4 slots (bounded at depth 10 with 8 slots), and ty_regs and the shared
-  AXI4-Lite slave have no formal harness.
-- The AXI4-Lite slave that both blocks share in rtl/common has no mutant
-  row, because draws leave out rtl/common. In a trial outside the tables the
-  command unit test missed two of its faults (bvalid set by reset, and AW
-  not held when it arrives before W), and the top-level test ring_doorbell
-  killed both.
+  4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
+  harness.
 - Several ty_attn paths keep only about 50 ps before layout, and synthesis
   places its slow adders in a different stage on each run, so the worst
   path and its slack move from run to run (the exp stages ranged from
