@@ -1,0 +1,480 @@
+// Voxel pass
+
+module ty_fps_vox
+  import ty_fps_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Pass control
+    input logic               i_start,
+    input logic               i_stop,
+    input logic [ EDGE_W-1:0] i_edge_exp,
+    input logic [INDEX_W-1:0] i_start_index,
+
+    // Input points
+    input  logic  i_pair_valid,
+    output logic  o_pair_ready,
+    input  pair_t i_pair,
+
+    // Points to accumulation
+    output logic       o_pt_valid,
+    input  logic       i_pt_ready,
+    output vox_point_t o_pt,
+
+    // Results and status
+    output logic              o_done,
+    output logic              o_full,
+    output logic [  SLOT_W:0] o_voxels,
+    output logic [SLOT_W-1:0] o_start_slot,
+    output logic              o_clearing,
+    output logic              o_stall
+);
+
+  localparam int unsigned BUFFER_DEPTH = 6;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned STASH_CNT_W = STASH_W + 1;
+  localparam int unsigned WAY_CNT_W = WAY_W + 1;
+  localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
+  localparam logic [SLOT_W:0] SLOT_LIMIT = (SLOT_W + 1)'(MAX_ENTRIES);
+
+  typedef logic [BUCKET_W-1:0][KEY_W-1:0] hash_mask_t;
+  typedef hash_entry_t [WAYS-1:0] bucket_t;
+
+  // Gather, for each bucket bit, the key bits whose hash row sets it
+  function automatic hash_mask_t hash_masks(input int unsigned choice);
+    hash_mask_t                masks;
+    logic       [BUCKET_W-1:0] row;
+    masks = '0;
+    for (int i = 0; i < KEY_W; i++) begin
+      row = hash_row(choice, i);
+      for (int j = 0; j < BUCKET_W; j++) masks[j][i] = row[j];
+    end
+    return masks;
+  endfunction
+
+  localparam hash_mask_t [CHOICES-1:0] HASH_MASK = {hash_masks(1), hash_masks(0)};
+
+  function automatic logic [BUCKET_W-1:0] bucket_of(input logic [KEY_W-1:0] key,
+                                                    input int unsigned choice);
+    logic [BUCKET_W-1:0] bucket;
+    for (int j = 0; j < BUCKET_W; j++) bucket[j] = ^(key & HASH_MASK[choice][j]);
+    return bucket;
+  endfunction
+
+  // Pass state
+  logic                                         running_r;
+  logic                                         failed_r;
+  logic                                         done_r;
+  logic                                         full_r;
+  logic                                         clearing_r;
+  logic        [   BUCKET_W-1:0]                clear_bucket_r;
+  logic                                         clear_start;
+  logic                                         table_flush;
+  logic        [       SLOT_W:0]                voxels_r;
+  logic        [     SLOT_W-1:0]                start_slot_r;
+
+  // Serializer
+  point_t      [            1:0]                ser_points_r;
+  logic        [    INDEX_W-1:0]                ser_index_r;
+  logic                                         ser_last_r;
+  logic        [            1:0]                ser_mask_r;
+  logic                                         ser_valid;
+  logic                                         ser_lane;
+  logic        [            1:0]                ser_rest;
+  logic                                         ser_take;
+  point_t                                       ser_point;
+  logic        [      KEY_W-1:0]                ser_key;
+  logic                                         pair_take;
+
+  // Issue stage
+  logic                                         k_valid_r;
+  logic        [      KEY_W-1:0]                k_key_r;
+  logic        [    CHOICES-1:0][ BUCKET_W-1:0] k_bucket_r;
+  point_t                                       k_point_r;
+  logic        [    INDEX_W-1:0]                k_index_r;
+  logic                                         k_last_r;
+  logic                                         k_take;
+  logic                                         issue;
+  logic        [    CHOICES-1:0]                table_room;
+  logic                                         out_room;
+
+  // Read stage
+  logic                                         d_valid_r;
+  logic        [      KEY_W-1:0]                d_key_r;
+  point_t                                       d_point_r;
+  logic        [    INDEX_W-1:0]                d_index_r;
+  logic                                         d_last_r;
+  logic        [      STASH-1:0]                stash_hit;
+  logic        [     SLOT_W-1:0]                stash_hit_slot;
+
+  // Decision stage
+  logic                                         e_valid_r;
+  logic        [      KEY_W-1:0]                e_key_r;
+  point_t                                       e_point_r;
+  logic        [    INDEX_W-1:0]                e_index_r;
+  logic                                         e_last_r;
+  logic                                         e_is_start_r;
+  logic                                         e_stash_hit_r;
+  logic        [     SLOT_W-1:0]                e_stash_slot_r;
+  logic                                         e_active;
+  bucket_t     [    CHOICES-1:0]                row;
+  logic        [    CHOICES-1:0][WAY_CNT_W-1:0] way_count;
+  logic                                         table_hit;
+  logic        [     SLOT_W-1:0]                table_slot;
+  logic                                         prev_hit;
+  logic                                         found;
+  logic        [     SLOT_W-1:0]                found_slot;
+  logic                                         both_full;
+  logic                                         no_room;
+  logic                                         new_voxel;
+  logic        [    CHOICES-1:0]                insert;
+  logic                                         stash_insert;
+  bucket_t     [    CHOICES-1:0]                insert_row;
+  hash_entry_t                                  new_entry;
+  logic        [     SLOT_W-1:0]                slot;
+
+  // Last new key, for a stash insert the read stage did not see
+  logic                                         prev_stash_r;
+  logic        [      KEY_W-1:0]                prev_key_r;
+  logic        [     SLOT_W-1:0]                prev_slot_r;
+
+  // Stash
+  logic        [      STASH-1:0]                stash_valid_r;
+  logic        [      STASH-1:0][    KEY_W-1:0] stash_key_r;
+  logic        [      STASH-1:0][   SLOT_W-1:0] stash_slot_r;
+  logic        [STASH_CNT_W-1:0]                stash_count_r;
+
+  // Output queue
+  logic                                         out_push;
+  vox_point_t                                   out_data;
+  logic                                         out_valid;
+  logic                                         out_pop;
+  logic        [  OUT_CNT_W-1:0]                out_count;
+  logic                                         out_ready;
+
+  // Run the pass from start to its last point, failure or stop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      failed_r  <= 1'b0;
+      done_r    <= 1'b0;
+      full_r    <= 1'b0;
+    end else begin
+      done_r <= out_pop && o_pt.last;
+      full_r <= e_active && no_room;
+      if (i_stop || done_r) running_r <= 1'b0;
+      else if (i_start) running_r <= 1'b1;
+      if (i_stop || i_start) failed_r <= 1'b0;
+      else if (e_active && no_room) failed_r <= 1'b1;
+    end
+  end
+
+  assign o_done = done_r;
+  assign o_full = full_r;
+
+  // Clear one bucket of each table a cycle after reset and after each pass
+  assign clear_start = done_r || (i_stop && running_r);
+  assign table_flush = i_stop || clear_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r     <= 1'b1;
+      clear_bucket_r <= '0;
+    end else if (clear_start) begin
+      clearing_r     <= 1'b1;
+      clear_bucket_r <= '0;
+    end else if (clearing_r) begin
+      clearing_r     <= (clear_bucket_r != LAST_BUCKET);
+      clear_bucket_r <= clear_bucket_r + 1'b1;
+    end
+  end
+
+  assign o_clearing = clearing_r;
+
+  // Serialize the pairs, lane 0 first
+  assign ser_valid = |ser_mask_r;
+  assign ser_lane = !ser_mask_r[0];
+  assign ser_rest = ser_mask_r & ~(2'b01 << ser_lane);
+  assign ser_point = ser_points_r[ser_lane];
+  assign ser_take = ser_valid && k_take;
+
+  assign o_pair_ready = i_stop || (running_r && !failed_r && (!ser_valid || (k_take && ser_rest == '0)));
+  assign pair_take = i_pair_valid && o_pair_ready && !i_stop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      ser_mask_r <= '0;
+    end else if (pair_take) begin
+      ser_mask_r <= i_pair.valid;
+    end else if (ser_take) begin
+      ser_mask_r <= ser_rest;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pair_take) begin
+      ser_points_r <= i_pair.point;
+      ser_index_r  <= i_pair.index;
+      ser_last_r   <= i_pair.last;
+    end
+  end
+
+  // Quantize to the key
+  assign ser_key = {
+    16'($signed(ser_point.z) >>> i_edge_exp),
+    16'($signed(ser_point.y) >>> i_edge_exp),
+    16'($signed(ser_point.x) >>> i_edge_exp)
+  };
+
+  // Issue the lookup when both buffers and the output queue have room for it
+  assign out_room = (32'(out_count) + 32'(d_valid_r) + 32'(e_valid_r) + 1) <= OUT_DEPTH;
+  assign issue = k_valid_r && (&table_room) && out_room && !failed_r && !i_stop;
+  assign k_take = !k_valid_r || issue;
+  assign o_stall = k_valid_r && !(&table_room) && out_room && !failed_r && !i_stop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) k_valid_r <= 1'b0;
+    else if (k_take) k_valid_r <= ser_valid;
+  end
+
+  // Hash the key into a bucket of each table
+  always_ff @(posedge i_clk) begin
+    if (ser_take) begin
+      k_key_r       <= ser_key;
+      k_bucket_r[0] <= bucket_of(ser_key, 0);
+      k_bucket_r[1] <= bucket_of(ser_key, 1);
+      k_point_r     <= ser_point;
+      k_index_r     <= ser_index_r + INDEX_W'(ser_lane);
+      k_last_r      <= ser_last_r && (ser_rest == '0);
+    end
+  end
+
+  // Choice tables
+  for (genvar t = 0; t < CHOICES; t++) begin : g_table
+    ty_fps_vox_table #(
+        .BUFFER_DEPTH(BUFFER_DEPTH)
+    ) u_table (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_flush       (table_flush),
+        .i_clear       (clearing_r),
+        .i_clear_bucket(clear_bucket_r),
+        .i_issue       (issue),
+        .i_bucket      (k_bucket_r[t]),
+        .o_room        (table_room[t]),
+        .o_row         (row[t]),
+        .i_insert      (insert[t]),
+        .i_insert_row  (insert_row[t])
+    );
+  end
+
+  // Read stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      d_valid_r <= 1'b0;
+      e_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= issue;
+      e_valid_r <= d_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      d_key_r   <= k_key_r;
+      d_point_r <= k_point_r;
+      d_index_r <= k_index_r;
+      d_last_r  <= k_last_r;
+    end
+  end
+
+  // Look the key up in the stash
+  always_comb begin
+    stash_hit_slot = '0;
+    for (int s = 0; s < STASH; s++) begin
+      stash_hit[s] = stash_valid_r[s] && (stash_key_r[s] == d_key_r);
+      if (stash_hit[s]) stash_hit_slot = stash_hit_slot | stash_slot_r[s];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e_key_r        <= d_key_r;
+    e_point_r      <= d_point_r;
+    e_index_r      <= d_index_r;
+    e_last_r       <= d_last_r;
+    e_is_start_r   <= (d_index_r == i_start_index);
+    e_stash_hit_r  <= |stash_hit;
+    e_stash_slot_r <= stash_hit_slot;
+  end
+
+  // Decide: found in a bucket, the stash or the last insert, else place the new key
+  assign e_active = e_valid_r && !failed_r && !i_stop;
+
+  always_comb begin
+    table_hit  = 1'b0;
+    table_slot = '0;
+    for (int t = 0; t < CHOICES; t++) begin
+      way_count[t] = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        way_count[t] = way_count[t] + WAY_CNT_W'(row[t][w].valid);
+        if (row[t][w].valid && (row[t][w].key == e_key_r)) begin
+          table_hit  = 1'b1;
+          table_slot = table_slot | row[t][w].slot;
+        end
+      end
+    end
+  end
+
+  assign prev_hit = prev_stash_r && (prev_key_r == e_key_r);
+  assign found = table_hit || e_stash_hit_r || prev_hit;
+  assign found_slot = table_hit ? table_slot : e_stash_hit_r ? e_stash_slot_r : prev_slot_r;
+
+  assign both_full = (way_count[0] == WAY_CNT_W'(WAYS)) && (way_count[1] == WAY_CNT_W'(WAYS));
+  assign no_room   = !found && ((voxels_r == SLOT_LIMIT) ||
+                                (both_full && (stash_count_r == STASH_CNT_W'(STASH))));
+  assign new_voxel = e_active && !found && !no_room;
+
+  assign insert[0] = new_voxel && !both_full && (way_count[0] <= way_count[1]);
+  assign insert[1] = new_voxel && !both_full && (way_count[0] > way_count[1]);
+  assign stash_insert = new_voxel && both_full;
+
+  assign new_entry.valid = 1'b1;
+  assign new_entry.key = e_key_r;
+  assign new_entry.slot = voxels_r[SLOT_W-1:0];
+
+  // Fill the first free way, since ways fill in order
+  always_comb begin
+    for (int t = 0; t < CHOICES; t++) begin
+      insert_row[t] = row[t];
+      for (int w = 0; w < WAYS; w++) begin
+        if (way_count[t] == WAY_CNT_W'(w)) insert_row[t][w] = new_entry;
+      end
+    end
+  end
+
+  assign slot = found ? found_slot : voxels_r[SLOT_W-1:0];
+
+  // Count the voxels and keep the slot of the start point
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      voxels_r     <= '0;
+      start_slot_r <= '0;
+    end else begin
+      if (new_voxel) voxels_r <= voxels_r + 1'b1;
+      if (e_active && !no_room && e_is_start_r) start_slot_r <= slot;
+    end
+  end
+
+  assign o_voxels     = voxels_r;
+  assign o_start_slot = start_slot_r;
+
+  // Remember the last new key
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) prev_stash_r <= 1'b0;
+    else prev_stash_r <= stash_insert;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_voxel) begin
+      prev_key_r  <= e_key_r;
+      prev_slot_r <= voxels_r[SLOT_W-1:0];
+    end
+  end
+
+  // Fill the stash in order; it empties with the table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_start) begin
+      stash_valid_r <= '0;
+      stash_count_r <= '0;
+    end else if (stash_insert) begin
+      stash_valid_r[stash_count_r[STASH_W-1:0]] <= 1'b1;
+      stash_count_r                             <= stash_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stash_insert) begin
+      stash_key_r[stash_count_r[STASH_W-1:0]]  <= e_key_r;
+      stash_slot_r[stash_count_r[STASH_W-1:0]] <= voxels_r[SLOT_W-1:0];
+    end
+  end
+
+  // Queue the points for accumulation
+  assign out_push       = e_active && !no_room;
+  assign out_data.slot  = slot;
+  assign out_data.first = !found;
+  assign out_data.point = e_point_r;
+  assign out_data.index = e_index_r;
+  assign out_data.last  = e_last_r;
+
+  ty_fifo #(
+      .DATA_W($bits(vox_point_t)),
+      .DEPTH (OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(out_push),
+      .o_ready(out_ready),
+      .i_data (out_data),
+      .o_valid(out_valid),
+      .i_ready(i_pt_ready && !i_stop),
+      .o_data (o_pt),
+      .o_count(out_count)
+  );
+
+  assign o_pt_valid = out_valid && !i_stop;
+  assign out_pop    = o_pt_valid && i_pt_ready;
+
+`ifndef SYNTHESIS
+  function automatic logic ways_in_order(input bucket_t bucket);
+    logic ordered;
+    ordered = 1'b1;
+    for (int w = 1; w < WAYS; w++) begin
+      if (bucket[w].valid && !bucket[w-1].valid) ordered = 1'b0;
+    end
+    return ordered;
+  endfunction
+
+  a_pair_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pair_valid && !o_pair_ready |=> i_pair_valid && $stable(
+      i_pair
+  ));
+  a_pair_has_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pair_valid |-> i_pair.valid != 2'b00);
+  a_pt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pt_valid && !i_pt_ready && !i_stop ##1 !i_stop |-> o_pt_valid && $stable(
+      o_pt
+  ));
+  a_start_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !clearing_r && !running_r);
+  a_no_insert_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clearing_r |-> !e_valid_r && !d_valid_r && !k_valid_r && !new_voxel);
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
+  a_voxels_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) voxels_r <= SLOT_LIMIT);
+  a_stash_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_count_r <= STASH_CNT_W'(STASH));
+  a_one_stash_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stash_hit));
+  a_ways_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_active |-> ways_in_order(
+      row[0]
+  ) && ways_in_order(
+      row[1]
+  ));
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_full_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |=> !o_full);
+  a_no_output_after_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_r |-> !out_push);
+`endif
+
+endmodule
