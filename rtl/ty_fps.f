@@ -4,6 +4,8 @@ rtl/common/ty_skid.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
 rtl/common/ty_axil_slave.sv
+rtl/common/ty_ram_2p.sv
+rtl/common/ty_fifo_2p.sv
 rtl/fps/ty_fps_regs.sv
 rtl/fps/ty_fps_ctl.sv
 rtl/fps/ty_fps_rd.sv

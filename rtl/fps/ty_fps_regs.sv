@@ -1,0 +1,438 @@
+// Tychy-FPS registers
+
+module ty_fps_regs
+  import ty_fps_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4-Lite slave
+    input  logic                     i_s_axil_awvalid,
+    output logic                     o_s_axil_awready,
+    input  logic [  LITE_ADDR_W-1:0] i_s_axil_awaddr,
+    input  logic                     i_s_axil_wvalid,
+    output logic                     o_s_axil_wready,
+    input  logic [  LITE_DATA_W-1:0] i_s_axil_wdata,
+    input  logic [LITE_DATA_W/8-1:0] i_s_axil_wstrb,
+    output logic                     o_s_axil_bvalid,
+    input  logic                     i_s_axil_bready,
+    output logic [              1:0] o_s_axil_bresp,
+    input  logic                     i_s_axil_arvalid,
+    output logic                     o_s_axil_arready,
+    input  logic [  LITE_ADDR_W-1:0] i_s_axil_araddr,
+    output logic                     o_s_axil_rvalid,
+    input  logic                     i_s_axil_rready,
+    output logic [  LITE_DATA_W-1:0] o_s_axil_rdata,
+    output logic [              1:0] o_s_axil_rresp,
+
+    // Job and its pulses
+    output job_t o_job,
+    output logic o_start,
+    output logic o_abort,
+
+    // Status from control
+    input logic     i_busy,
+    input phase_e   i_phase,
+    input logic     i_clearing,
+    input logic     i_job_end,
+    input err_e     i_job_error,
+    input logic     i_job_aborted,
+    input result_t  i_result,
+    input cnt_evt_t i_cnt_evt,
+
+    output logic o_irq
+);
+
+  localparam int unsigned WORD_W = LITE_DATA_W;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned STRB_W = LITE_DATA_W / BYTE_W;
+  localparam int unsigned WORD_ADDR_W = LITE_ADDR_W - 2;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned CNT_INC_W = 2;
+  localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;
+
+  // Word addresses
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(REG_ID >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CTRL = WORD_ADDR_W'(REG_CTRL >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STATUS = WORD_ADDR_W'(REG_STATUS >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_STATUS = WORD_ADDR_W'(REG_IRQ_STATUS >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_ENABLE = WORD_ADDR_W'(REG_IRQ_ENABLE >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_MODE = WORD_ADDR_W'(REG_MODE >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_COUNT = WORD_ADDR_W'(REG_COUNT >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_START_INDEX = WORD_ADDR_W'(REG_START_INDEX >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SAMPLES = WORD_ADDR_W'(REG_SAMPLES >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IN_ADDR_LO = WORD_ADDR_W'(REG_IN_ADDR_LO >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IN_ADDR_HI = WORD_ADDR_W'(REG_IN_ADDR_HI >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_VOX_ADDR_LO = WORD_ADDR_W'(REG_VOX_ADDR_LO >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_VOX_ADDR_HI = WORD_ADDR_W'(REG_VOX_ADDR_HI >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SMP_ADDR_LO = WORD_ADDR_W'(REG_SMP_ADDR_LO >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SMP_ADDR_HI = WORD_ADDR_W'(REG_SMP_ADDR_HI >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RES_VOXELS = WORD_ADDR_W'(REG_RES_VOXELS >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RES_SAMPLES = WORD_ADDR_W'(REG_RES_SAMPLES >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RES_FLAGS = WORD_ADDR_W'(REG_RES_FLAGS >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_COUNTERS = WORD_ADDR_W'(REG_COUNTERS >> 2);
+
+  // Register fields
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_ABORT = 1;
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_CLEARING = 1;
+  localparam int unsigned STATUS_ABORTED = 2;
+  localparam int unsigned STATUS_PHASE_LSB = 4;
+  localparam int unsigned STATUS_ERROR_LSB = 8;
+  localparam int unsigned MODE_MODE_LSB = 0;
+  localparam int unsigned MODE_MEAN = 4;
+  localparam int unsigned MODE_EDGE_LSB = 8;
+  localparam int unsigned MODE_STRIDE_LSB = 16;
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned IRQ_W = 2;
+  localparam int unsigned FLAG_SHORT = 0;
+
+  // Write requests
+  logic                                 write_now;
+  logic    [WORD_ADDR_W-1:0]            write_addr;
+  logic    [     WORD_W-1:0]            write_data;
+  logic    [     STRB_W-1:0]            write_strb;
+  logic    [     WORD_W-1:0]            write_mask;
+  logic    [            1:0]            write_resp;
+  logic                                 write_mapped;
+  logic                                 write_job;
+  logic                                 write_ctrl;
+  logic                                 write_start;
+  logic                                 write_refused;
+  logic                                 write_ok;
+  logic    [     WORD_W-1:0]            mode_word;
+
+  // Read requests
+  logic    [WORD_ADDR_W-1:0]            read_addr;
+  logic    [     WORD_W-1:0]            read_data;
+  logic                                 read_counter_hit;
+  logic    [     WORD_W-1:0]            read_counter;
+  logic                                 read_mapped;
+  logic    [            1:0]            read_resp;
+
+  // Job, status and results
+  job_t                                 job_r;
+  job_t                                 job_nxt;
+  logic                                 start;
+  logic                                 abort;
+  logic                                 job_done;
+  err_e                                 error_r;
+  logic                                 aborted_r;
+  result_t                              result_r;
+  logic    [      IRQ_W-1:0]            irq_status_r;
+  logic    [      IRQ_W-1:0]            irq_status_nxt;
+  logic    [      IRQ_W-1:0]            irq_enable_r;
+  logic    [      IRQ_W-1:0]            irq_enable_nxt;
+  logic    [      IRQ_W-1:0]            irq_set;
+  logic                                 irq_r;
+
+  // Counters
+  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_r;
+  logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
+  logic    [   COUNTERS-1:0][    CNT_W:0] cnt_sum;
+
+  // Job register at a word address
+  function automatic logic job_hit(logic [WORD_ADDR_W-1:0] addr);
+    unique case (addr)
+      ADDR_MODE, ADDR_COUNT, ADDR_START_INDEX, ADDR_SAMPLES, ADDR_IN_ADDR_LO, ADDR_IN_ADDR_HI,
+      ADDR_VOX_ADDR_LO, ADDR_VOX_ADDR_HI, ADDR_SMP_ADDR_LO, ADDR_SMP_ADDR_HI:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Any register at a word address
+  function automatic logic reg_hit(logic [WORD_ADDR_W-1:0] addr);
+    unique case (addr)
+      ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_RES_VOXELS,
+      ADDR_RES_SAMPLES, ADDR_RES_FLAGS:
+      return 1'b1;
+      default: begin
+        return job_hit(addr) ||
+               ((addr >= ADDR_COUNTERS) && (addr < ADDR_COUNTERS + WORD_ADDR_W'(COUNTERS)));
+      end
+    endcase
+  endfunction
+
+  // Apply the byte strobes to a register's present value
+  function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old_value,
+                                              logic [WORD_W-1:0] data, logic [WORD_W-1:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // MODE register as read
+  function automatic logic [WORD_W-1:0] mode_read(mode_e mode, logic mean,
+                                                  logic [EDGE_W-1:0] edge_exp, logic [7:0] stride);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    word[MODE_MODE_LSB+:2] = mode;
+    word[MODE_MEAN] = mean;
+    word[MODE_EDGE_LSB+:EDGE_W] = edge_exp;
+    word[MODE_STRIDE_LSB+:8] = stride;
+    return word;
+  endfunction
+
+  // AXI4-Lite handshake
+  ty_axil_slave #(
+      .ADDR_W(LITE_ADDR_W),
+      .DATA_W(LITE_DATA_W)
+  ) u_axil (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s_axil_awvalid(i_s_axil_awvalid),
+      .o_s_axil_awready(o_s_axil_awready),
+      .i_s_axil_awaddr (i_s_axil_awaddr),
+      .i_s_axil_wvalid (i_s_axil_wvalid),
+      .o_s_axil_wready (o_s_axil_wready),
+      .i_s_axil_wdata  (i_s_axil_wdata),
+      .i_s_axil_wstrb  (i_s_axil_wstrb),
+      .o_s_axil_bvalid (o_s_axil_bvalid),
+      .i_s_axil_bready (i_s_axil_bready),
+      .o_s_axil_bresp  (o_s_axil_bresp),
+      .i_s_axil_arvalid(i_s_axil_arvalid),
+      .o_s_axil_arready(o_s_axil_arready),
+      .i_s_axil_araddr (i_s_axil_araddr),
+      .o_s_axil_rvalid (o_s_axil_rvalid),
+      .i_s_axil_rready (i_s_axil_rready),
+      .o_s_axil_rdata  (o_s_axil_rdata),
+      .o_s_axil_rresp  (o_s_axil_rresp),
+      .o_wr_req        (write_now),
+      .o_wr_addr       (write_addr),
+      .o_wr_data       (write_data),
+      .o_wr_strb       (write_strb),
+      .i_wr_resp       (write_resp),
+      .o_rd_addr       (read_addr),
+      .i_rd_data       (read_data),
+      .i_rd_resp       (read_resp),
+      // verilator lint_off PINCONNECTEMPTY
+      // No register has a side effect on read
+      .o_rd_req        ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
+      write_mask[BYTE_W*byte_idx+:BYTE_W] = {BYTE_W{write_strb[byte_idx]}};
+    end
+  end
+
+  // Decode the write: job registers and START are refused while busy
+  assign write_mapped = reg_hit(write_addr);
+  assign write_job = job_hit(write_addr);
+  assign write_ctrl = (write_addr == ADDR_CTRL) && write_strb[0];
+  assign write_start = write_ctrl && write_data[CTRL_START];
+  assign write_refused = !write_mapped || ((write_job || write_start) && i_busy);
+  assign write_ok = write_now && !write_refused;
+  assign write_resp = write_refused ? LITE_SLVERR : LITE_OKAY;
+
+  // START and ABORT pulses in the cycle of the write
+  assign start = write_ok && write_start;
+  assign abort = write_ok && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
+                 i_busy;
+
+  // Job registers
+  assign mode_word = merge(mode_read(job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride), write_data, write_mask);
+
+  always_comb begin
+    job_nxt = job_r;
+    if (write_ok && write_job) begin
+      unique case (write_addr)
+        ADDR_MODE: begin
+          job_nxt.mode     = mode_e'(mode_word[MODE_MODE_LSB+:2]);
+          job_nxt.mean     = mode_word[MODE_MEAN];
+          job_nxt.edge_exp = mode_word[MODE_EDGE_LSB+:EDGE_W];
+          job_nxt.stride   = mode_word[MODE_STRIDE_LSB+:8];
+        end
+        ADDR_COUNT: job_nxt.count = merge(job_r.count, write_data, write_mask);
+        ADDR_START_INDEX: job_nxt.start_index = merge(job_r.start_index, write_data, write_mask);
+        ADDR_SAMPLES: job_nxt.samples = merge(job_r.samples, write_data, write_mask);
+        ADDR_IN_ADDR_LO: job_nxt.in_addr[31:0] = merge(job_r.in_addr[31:0], write_data, write_mask);
+        ADDR_IN_ADDR_HI: begin
+          if (write_strb[0]) job_nxt.in_addr[AXI_ADDR_W-1:32] = write_data[ADDR_HI_W-1:0];
+        end
+        ADDR_VOX_ADDR_LO: begin
+          job_nxt.vox_addr[31:0] = merge(job_r.vox_addr[31:0], write_data, write_mask);
+        end
+        ADDR_VOX_ADDR_HI: begin
+          if (write_strb[0]) job_nxt.vox_addr[AXI_ADDR_W-1:32] = write_data[ADDR_HI_W-1:0];
+        end
+        ADDR_SMP_ADDR_LO: begin
+          job_nxt.smp_addr[31:0] = merge(job_r.smp_addr[31:0], write_data, write_mask);
+        end
+        ADDR_SMP_ADDR_HI: begin
+          if (write_strb[0]) job_nxt.smp_addr[AXI_ADDR_W-1:32] = write_data[ADDR_HI_W-1:0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+    end else begin
+      job_r <= job_nxt;
+    end
+  end
+
+  // Outcome of the last job, taken when BUSY falls and cleared by START
+  assign job_done = i_job_end && (i_job_error == ERR_NONE) && !i_job_aborted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r   <= ERR_NONE;
+      aborted_r <= 1'b0;
+      result_r  <= '0;
+    end else if (start) begin
+      error_r   <= ERR_NONE;
+      aborted_r <= 1'b0;
+      result_r  <= '0;
+    end else if (i_job_end) begin
+      error_r   <= i_job_error;
+      aborted_r <= i_job_aborted;
+      if (job_done) result_r <= i_result;
+    end
+  end
+
+  // Interrupt status, a hardware set wins over a clear
+  assign irq_set[IRQ_DONE]  = job_done;
+  assign irq_set[IRQ_ERROR] = i_job_end && (i_job_error != ERR_NONE);
+
+  always_comb begin
+    irq_status_nxt = irq_status_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write_ok && write_strb[0] && (write_addr == ADDR_IRQ_STATUS)) begin
+      irq_status_nxt = irq_status_r & ~write_data[IRQ_W-1:0];
+    end
+    if (write_ok && write_strb[0] && (write_addr == ADDR_IRQ_ENABLE)) begin
+      irq_enable_nxt = write_data[IRQ_W-1:0];
+    end
+    irq_status_nxt = irq_status_nxt | irq_set;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r        <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  assign o_irq = irq_r && i_rst_n;
+
+  // Counter events, counted only while busy
+  always_comb begin
+    cnt_inc = '0;
+    if (i_busy) begin
+      cnt_inc[CNT_CLEAR_WAIT] = CNT_INC_W'(i_phase == PHASE_CLEAR);
+      cnt_inc[CNT_READ]       = CNT_INC_W'(i_phase == PHASE_READ);
+      cnt_inc[CNT_FINISH]     = CNT_INC_W'(i_phase == PHASE_FINISH);
+      cnt_inc[CNT_SAMPLE]     = CNT_INC_W'(i_phase == PHASE_SAMPLE);
+      cnt_inc[CNT_FLUSH]      = CNT_INC_W'(i_phase == PHASE_FLUSH);
+      cnt_inc[CNT_DRAIN]      = CNT_INC_W'(i_phase == PHASE_DRAIN);
+      cnt_inc[CNT_POINTS]     = i_cnt_evt.points;
+      cnt_inc[CNT_VOX_STALL]  = CNT_INC_W'(i_cnt_evt.vox_stall);
+      cnt_inc[CNT_ACC_STALL]  = CNT_INC_W'(i_cnt_evt.acc_stall);
+      cnt_inc[CNT_RD_BEATS]   = CNT_INC_W'(i_cnt_evt.rd_beat);
+      cnt_inc[CNT_WR_BEATS]   = CNT_INC_W'(i_cnt_evt.wr_beat);
+    end
+  end
+
+  // Counters: START zeroes them, and each holds at its largest value
+  always_comb begin
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      cnt_sum[counter] = {1'b0, cnt_r[counter]} + (CNT_W + 1)'(cnt_inc[counter]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        if (start) cnt_r[counter] <= '0;
+        else if (cnt_sum[counter][CNT_W]) cnt_r[counter] <= '1;
+        else cnt_r[counter] <= cnt_sum[counter][CNT_W-1:0];
+      end
+    end
+  end
+
+  // Read mux, from the values before this cycle's changes
+  always_comb begin
+    read_counter_hit = 1'b0;
+    read_counter     = '0;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      if (read_addr == ADDR_COUNTERS + WORD_ADDR_W'(counter)) begin
+        read_counter_hit = 1'b1;
+        read_counter     = cnt_r[counter];
+      end
+    end
+  end
+
+  always_comb begin
+    read_data   = '0;
+    read_mapped = 1'b1;
+    if (read_counter_hit) begin
+      read_data = read_counter;
+    end else begin
+      unique case (read_addr)
+        ADDR_ID: read_data = BLOCK_ID;
+        ADDR_CTRL: read_data = '0;
+        ADDR_STATUS: begin
+          read_data[STATUS_BUSY] = i_busy;
+          read_data[STATUS_CLEARING] = i_clearing;
+          read_data[STATUS_ABORTED] = aborted_r;
+          read_data[STATUS_PHASE_LSB+:3] = i_phase;
+          read_data[STATUS_ERROR_LSB+:4] = error_r;
+        end
+        ADDR_IRQ_STATUS: read_data = WORD_W'(irq_status_r);
+        ADDR_IRQ_ENABLE: read_data = WORD_W'(irq_enable_r);
+        ADDR_MODE: read_data = mode_read(job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride);
+        ADDR_COUNT: read_data = job_r.count;
+        ADDR_START_INDEX: read_data = job_r.start_index;
+        ADDR_SAMPLES: read_data = job_r.samples;
+        ADDR_IN_ADDR_LO: read_data = job_r.in_addr[31:0];
+        ADDR_IN_ADDR_HI: read_data = WORD_W'(job_r.in_addr[AXI_ADDR_W-1:32]);
+        ADDR_VOX_ADDR_LO: read_data = job_r.vox_addr[31:0];
+        ADDR_VOX_ADDR_HI: read_data = WORD_W'(job_r.vox_addr[AXI_ADDR_W-1:32]);
+        ADDR_SMP_ADDR_LO: read_data = job_r.smp_addr[31:0];
+        ADDR_SMP_ADDR_HI: read_data = WORD_W'(job_r.smp_addr[AXI_ADDR_W-1:32]);
+        ADDR_RES_VOXELS: read_data = WORD_W'(result_r.voxels);
+        ADDR_RES_SAMPLES: read_data = WORD_W'(result_r.samples);
+        ADDR_RES_FLAGS: read_data[FLAG_SHORT] = result_r.short_flag;
+        default: read_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  assign read_resp = read_mapped ? LITE_OKAY : LITE_SLVERR;
+
+  // Control outputs
+  assign o_job   = job_r;
+  assign o_start = start;
+  assign o_abort = abort;
+
+`ifndef SYNTHESIS
+  a_job_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy |=> $stable(job_r));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !i_busy);
+  a_abort_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> i_busy && !start);
+  a_start_sets_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> i_busy);
+  a_end_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_end |-> i_busy && !start);
+  a_irq_done_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_done |=> irq_status_r[IRQ_DONE]);
+  a_phase_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_busy |-> i_phase == PHASE_IDLE);
+`endif
+
+endmodule
