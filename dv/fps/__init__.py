@@ -1,0 +1,1 @@
+# Tychy-FPS verification
