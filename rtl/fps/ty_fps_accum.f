@@ -1,0 +1,6 @@
+rtl/fps/ty_fps_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_ram_macro.sv
+rtl/common/ty_ram_sp.sv
+rtl/fps/ty_fps_accum_div.sv
+rtl/fps/ty_fps_accum.sv
