@@ -102,10 +102,13 @@ module ty_fps_lanes
   logic       [     DIST_W-1:0]             tree_distance;
   point_t                                   tree_point;
 
-  // Record register
-  logic                                     rec_valid_r;
-  rec_t                                     rec_r;
+  // Records
   smp_rec_t                                 record;
+  rec_t                                     rec_in;
+  logic                                     rec_room;
+  logic                                     rec_held;
+  rec_t                                     rec_out;
+  logic                                     rec_take;
 
   // Lanes of a group that hold entries below C
   function automatic lane_mask_t range_mask(group_t group, count_t entries);
@@ -116,8 +119,9 @@ module ty_fps_lanes
     return (lane_mask_t'(1) << entries[LANE_W-1:0]) - 1'b1;
   endfunction
 
-  // Hand the best entry to the record register, and start the next iteration at once
-  assign hand_over   = best_done_r && (!rec_valid_r || i_rec_ready);
+  // Hand the best entry to the record queue, and start the next iteration at once. The queue
+  // holds two records, so sampling runs on while the writer holds one back.
+  assign hand_over   = best_done_r && rec_room;
   assign record_last = (sample_r + 1'b1 == count_r);
   assign launch      = hand_over && !record_last;
 
@@ -128,11 +132,11 @@ module ty_fps_lanes
       sample_r <= '0;
       done_r   <= 1'b0;
     end else begin
-      done_r <= o_rec_valid && i_rec_ready && rec_r.last;
+      done_r <= rec_take && rec_out.last;
       if (i_start && !active_r) begin
         active_r <= 1'b1;
         sample_r <= '0;
-      end else if (o_rec_valid && i_rec_ready && rec_r.last) begin
+      end else if (rec_take && rec_out.last) begin
         active_r <= 1'b0;
       end
       if (hand_over) sample_r <= sample_r + 1'b1;
@@ -322,27 +326,32 @@ module ty_fps_lanes
     else record.distance = REC_DIST_W'(best_distance_r);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_stop) begin
-      rec_valid_r <= 1'b0;
-    end else if (hand_over) begin
-      rec_valid_r <= 1'b1;
-    end else if (i_rec_ready) begin
-      rec_valid_r <= 1'b0;
-    end
-  end
+  assign rec_in.data = REC_W'(record);
+  assign rec_in.last = record_last;
 
-  always_ff @(posedge i_clk) begin
-    if (hand_over) begin
-      rec_r.data <= REC_W'(record);
-      rec_r.last <= record_last;
-    end
-  end
+  ty_fifo #(
+      .DATA_W($bits(rec_t)),
+      .DEPTH (2)
+  ) u_records (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_stop),
+      .i_valid(hand_over),
+      .o_ready(rec_room),
+      .i_data (rec_in),
+      .o_valid(rec_held),
+      .i_ready(i_rec_ready && !i_stop),
+      .o_data (rec_out),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec       = rec_r;
+  assign rec_take    = rec_held && i_rec_ready && !i_stop;
+  assign o_rec_valid = rec_held && !i_stop;
+  assign o_rec       = rec_out;
   assign o_done      = done_r;
-  assign o_idle      = !active_r && !rec_valid_r;
+  assign o_idle      = !active_r && !rec_held;
 
 `ifndef SYNTHESIS
   // Start only from idle, with a sample count the entries can give

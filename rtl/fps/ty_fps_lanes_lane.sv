@@ -16,7 +16,7 @@ module ty_fps_lanes_lane
 
   localparam int unsigned DIFF_W = COORD_W + 1;
   localparam int unsigned SQUARE_W = 2 * COORD_W;
-  localparam int unsigned CHECK_W = DIST_W + 2;
+  localparam int unsigned CHECK_W = DIST_W + 1;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [SQUARE_W-1:0] square_t;
