@@ -258,9 +258,7 @@ module ty_fps_ctl
         error_r   <= ERR_NONE;
         aborted_r <= 1'b0;
       end
-    end else if (state_r == ST_CHECK) begin
-      if (bad_job) error_r <= ERR_BAD_JOB;
-    end else begin
+    end else if (state_r != ST_CHECK) begin
       if ((error_r == ERR_NONE) && any_error) error_r <= cycle_error;
       if (abort_now) aborted_r <= 1'b1;
     end
@@ -303,7 +301,7 @@ module ty_fps_ctl
   assign o_busy          = busy_r;
   assign o_stop          = (state_r == ST_DRAIN);
   assign o_job_end       = end_now;
-  assign o_job_error     = error_r;
+  assign o_job_error     = ((state_r == ST_CHECK) && bad_job) ? ERR_BAD_JOB : error_r;
   assign o_job_aborted   = aborted_r;
   assign o_rd_start      = rd_start_r;
   assign o_vox_start     = vox_start_r;

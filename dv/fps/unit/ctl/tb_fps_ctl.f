@@ -1,0 +1,2 @@
+-f rtl/ty_fps.f
+dv/fps/unit/ctl/tb_fps_ctl.sv
