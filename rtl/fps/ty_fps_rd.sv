@@ -292,7 +292,7 @@ module ty_fps_rd
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
   a_rready_out_of_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_axi_rready);
+  assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_rready);
 `endif
 
 endmodule

@@ -360,7 +360,7 @@ module ty_fps_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buf_push && (waiting_r != '0) && !issue |-> in_kind == kind_r);
   a_bready_out_of_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_axi_bready);
+  assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_bready);
 `endif
 
 endmodule

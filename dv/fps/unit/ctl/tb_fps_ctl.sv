@@ -592,6 +592,14 @@ module tb_fps_ctl;
     $display("tb_fps_ctl: 4000 points, CNT_READ %0d, %0.3f points a cycle", data,
              4000.0 / real'(data));
     expect_record(VOX_BASE + 16 * 3999, record(199, 19, 7, 1, 3999), "last voxel");
+    reg_read(REG_COUNTERS + 4 * CNT_FINISH, data, resp);
+    $display("tb_fps_ctl: 4000 voxels, CNT_FINISH %0d", data);
+    if (data > 4000 + 64) begin
+      $error("FAIL finish pass of 4000 voxels took %0d cycles", data);
+      errors++;
+    end
+    expect_reg(REG_COUNTERS + 4 * CNT_WR_BEATS, 4000, "CNT_WR_BEATS of the long job");
+    expect_reg(REG_COUNTERS + 4 * CNT_RD_BEATS, 2000, "CNT_RD_BEATS of the long job");
 
     if (errors == 0) $display("tb_fps_ctl: PASS");
     else $display("tb_fps_ctl: FAIL with %0d errors", errors);
