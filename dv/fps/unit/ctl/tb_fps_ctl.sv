@@ -601,6 +601,50 @@ module tb_fps_ctl;
     expect_reg(REG_COUNTERS + 4 * CNT_WR_BEATS, 4000, "CNT_WR_BEATS of the long job");
     expect_reg(REG_COUNTERS + 4 * CNT_RD_BEATS, 2000, "CNT_RD_BEATS of the long job");
 
+    // Reset in mid-read, then a register access in the first cycle after it
+    $display("tb_fps_ctl: reset in mid-job");
+    set_job(0, 0, 0, 8, 4000, 0, 0);
+    write_ok(REG_CTRL, 1);
+    repeat (200 + $urandom % 200) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    if (m_arvalid || m_awvalid || m_wvalid || m_rready || m_bready || irq) begin
+      $error("FAIL a valid or ready output is high in reset");
+      errors++;
+    end
+    rst_n   = 1'b1;
+    arvalid = 1'b1;
+    araddr  = REG_COUNT;
+    @(posedge clk);
+    if (!arready) begin
+      $error("FAIL no register access in the first cycle after reset");
+      errors++;
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    while (!rvalid) @(negedge clk);
+    if (rdata != 0) begin
+      $error("FAIL COUNT reads %h after reset", rdata);
+      errors++;
+    end
+    expect_reg(REG_STATUS, 32'h2, "STATUS after reset in mid-job");
+
+    // The same sample job again, from the clean state
+    load_five(8);
+    put_point(IN_BASE, 8, 1, 1, 0, 0);
+    put_point(IN_BASE, 8, 2, 10, 0, 0);
+    put_point(IN_BASE, 8, 3, 3, 4, 0);
+    put_point(IN_BASE, 8, 4, 10, 1, 0);
+    set_job(1, 0, 0, 8, 5, 0, 3);
+    write_ok(REG_CTRL, 1);
+    wait_idle(10000);
+    expect_reg(REG_STATUS, 32'h0, "STATUS after SAMPLE after reset", ~32'h2);
+    expect_reg(REG_RES_SAMPLES, 3, "RES_SAMPLES after reset");
+    expect_record(SMP_BASE + 16, record(10, 1, 0, 4, 101), "sample 1 after reset");
+    expect_record(SMP_BASE + 32, record(3, 4, 0, 3, 25), "sample 2 after reset");
+
     if (errors == 0) $display("tb_fps_ctl: PASS");
     else $display("tb_fps_ctl: FAIL with %0d errors", errors);
     $finish;
