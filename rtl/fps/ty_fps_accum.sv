@@ -248,17 +248,12 @@ module ty_fps_accum
   logic                          fin_read;
   logic                          advance;
 
-  // Data on the read bus, held when the pipeline stops
+  // Data on the read bus
   logic                          bus_valid_r;
   logic                          bus_upper_r;
   logic                          bus_last_r;
-  logic                          bus_held_r;
   logic     [      ENTRY_W-1:0]  bus_entry;
   logic     [      INDEX_W-1:0]  bus_first_index;
-  logic     [      ENTRY_W-1:0]  hold_entry_r;
-  logic     [      INDEX_W-1:0]  hold_first_index_r;
-  logic     [      ENTRY_W-1:0]  bus_entry_now;
-  logic     [      INDEX_W-1:0]  bus_first_index_now;
 
   // Entry, then dividend and divisor
   logic                          ent_valid_r;
@@ -323,15 +318,14 @@ module ty_fps_accum
     end
   end
 
-  // Catch the read data the cycle it arrives, whether or not the pass moves
+  // Read data waits on the bus while the pass stops. The RAM wrappers keep their read data until
+  // the next read, and in this phase only the pass reads the store and the first-index array.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
       bus_valid_r <= 1'b0;
-      bus_held_r  <= 1'b0;
     end else begin
       if (fin_read) bus_valid_r <= 1'b1;
       else if (advance) bus_valid_r <= 1'b0;
-      bus_held_r <= bus_valid_r && !advance;
     end
   end
 
@@ -340,15 +334,9 @@ module ty_fps_accum
       bus_upper_r <= fin_slot_r[HALF_BIT];
       bus_last_r  <= fin_slot_r == fin_last_slot_r;
     end
-    if (!bus_held_r) begin
-      hold_entry_r       <= bus_entry;
-      hold_first_index_r <= bus_first_index;
-    end
   end
 
-  assign bus_entry           = bus_upper_r ? i_rdata[STORE_WORD_W-1:ENTRY_W] : i_rdata[ENTRY_W-1:0];
-  assign bus_entry_now       = bus_held_r ? hold_entry_r : bus_entry;
-  assign bus_first_index_now = bus_held_r ? hold_first_index_r : bus_first_index;
+  assign bus_entry = bus_upper_r ? i_rdata[STORE_WORD_W-1:ENTRY_W] : i_rdata[ENTRY_W-1:0];
 
   // Register the entry
   always_ff @(posedge i_clk) begin
@@ -363,9 +351,9 @@ module ty_fps_accum
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      ent_entry_r            <= acc_entry_t'(bus_entry_now);
-      ent_side_r.count       <= bus_entry_now[ENTRY_W-1-:COUNT_W];
-      ent_side_r.first_index <= bus_first_index_now;
+      ent_entry_r            <= acc_entry_t'(bus_entry);
+      ent_side_r.count       <= bus_entry[ENTRY_W-1-:COUNT_W];
+      ent_side_r.first_index <= bus_first_index;
       ent_side_r.last        <= bus_last_r;
     end
   end
@@ -579,6 +567,9 @@ module ty_fps_accum
   a_app_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_stop && o_app_valid && !i_app_ready |=> i_stop || (o_app_valid && $stable(o_app)));
+  a_bus_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_stop && bus_valid_r && !advance |=> i_stop || ($stable(bus_entry) && $stable(bus_first_index)));
   a_pushed_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     q_valid && advance |-> rec_count < OUT_CNT_W'(OUT_DEPTH) && app_count < OUT_CNT_W'(OUT_DEPTH));

@@ -34,12 +34,13 @@ module ty_fps_accum_div #(
   logic [QUOTIENT_W-1:0][    SIDE_W-1:0]                 side_out;
 
   // One quotient bit a stage, most significant first. After the stage for bit b the remainder is
-  // below the divisor shifted by b, so each stage keeps only the remainder bits it can still hold.
+  // below the divisor shifted by b, so each stage keeps only the remainder bits it can still hold,
+  // and the trial difference, between minus and plus that shifted divisor, needs one bit more.
   for (genvar stage = 0; stage < QUOTIENT_W; stage++) begin : g_stage
     localparam int unsigned BIT = LAST - stage;
     localparam int unsigned IN_W = (stage == 0) ? DIVIDEND_W : DIVISOR_W + BIT + 1;
     localparam int unsigned OUT_W = DIVISOR_W + BIT;
-    localparam int unsigned TRIAL_W = ((IN_W > OUT_W) ? IN_W : OUT_W) + 1;
+    localparam int unsigned TRIAL_W = OUT_W + 1;
     localparam int unsigned KNOWN_W = stage + 1;
 
     logic                                   valid_in;

@@ -31,7 +31,7 @@ UNITS = [
 ]
 
 # Design modules of the testbench, started from random values
-DESIGN = {TOP: ["ty_fps_accum", "tb_fps_accum_store"]}
+DESIGN = {TOP: ["ty_fps_accum", "ty_fps_store"]}
 
 
 def main():

@@ -15,6 +15,12 @@ module tb_ty_fps_accum;
     PATTERN_ROUNDING
   } pattern_e;
 
+  typedef enum int {
+    TAIL_FREE,
+    TAIL_RECORDS_LAST,
+    TAIL_APPENDS_LAST
+  } tail_e;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic stop = 1'b0;
@@ -74,6 +80,7 @@ module tb_ty_fps_accum;
   longint points_total = 0;
   longint stalls_total = 0;
   string test_name = "all";
+  tail_e tail_mode = TAIL_FREE;
 
   always #5 clk = ~clk;
 
@@ -106,7 +113,7 @@ module tb_ty_fps_accum;
       .o_rec         (rec)
   );
 
-  tb_fps_accum_store u_store (
+  ty_fps_store u_store (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_stop         (stop),
@@ -380,10 +387,42 @@ module tb_ty_fps_accum;
     end
   end
 
-  always @(negedge clk) rec_ready = $urandom_range(99) < rec_ready_pct;
+  // Draw the record ready; at a pass's end one stream can be made to finish after the other
+  always @(negedge clk) begin
+    rec_ready = $urandom_range(99) < rec_ready_pct;
+    if (tail_mode == TAIL_RECORDS_LAST && rec_expect_q.size() <= 3 && app_expect_q.size() != 0) begin
+      rec_ready = 1'b0;
+    end
+  end
+
+  // The store writes a row when its upper entry is appended; no accumulation read may follow
+  bit row_appended[STORE_BANKS][STORE_ROWS];
+  int unsigned app_index = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || stop || finish_start) begin
+      app_index = 0;
+      foreach (row_appended[b, r]) row_appended[b][r] = 1'b0;
+    end else begin
+      if (checking && acc_rd_en && row_appended[acc_rd_bank][acc_rd_row]) begin
+        errors++;
+        $display("FAIL cycle %0d: bank %0d row %0d read after an append rewrote it", cycle,
+                 acc_rd_bank, acc_rd_row);
+      end
+      if (app_valid && app_ready) begin
+        if (app_index[5]) row_appended[app_index%STORE_BANKS][app_index/(2*STORE_BANKS)] = 1'b1;
+        app_index++;
+      end
+    end
+  end
 
   // Hold appends back at random on top of the store's own waits
-  always @(negedge clk) app_gate = $urandom_range(99) < app_ready_pct;
+  always @(negedge clk) begin
+    app_gate = $urandom_range(99) < app_ready_pct;
+    if (tail_mode == TAIL_APPENDS_LAST && app_expect_q.size() <= 3 && rec_expect_q.size() != 0) begin
+      app_gate = 1'b0;
+    end
+  end
 
   assign store_app_valid = app_valid && app_gate;
   assign app_ready = store_app_ready && app_gate;
@@ -579,6 +618,15 @@ module tb_ty_fps_accum;
     ref_clear();
     make_scan(4000, 8);
     run_job("scan gaps backpressure", 1'b1, 20, 70, 60, 1'b1);
+
+    // The last record, then the last append, taken after the other stream has ended
+    for (int order = 0; order < 2; order++) begin
+      tail_mode = (order == 0) ? TAIL_RECORDS_LAST : TAIL_APPENDS_LAST;
+      ref_clear();
+      make_scan(500, 4);
+      run_job((order == 0) ? "records last" : "appends last", 1'b1, 0, 100, 100, 1'b1);
+    end
+    tail_mode = TAIL_FREE;
   endtask
 
   task automatic test_partners();
@@ -710,7 +758,6 @@ module tb_ty_fps_accum;
     if (test_name == "reset" || test_name == "all") test_reset();
 
     repeat (10) @(negedge clk);
-    errors += u_store.errors;
     $display("tb_ty_fps_accum: %0d jobs, %0d points, %0d stall cycles, %0d cycles", jobs,
              points_total, stalls_total, cycle);
     if (jobs == 0) begin
