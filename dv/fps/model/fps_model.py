@@ -414,12 +414,18 @@ def sample_records(entries, indices, distances):
     return records.view(np.uint8).reshape(-1, RECORD_BYTES)
 
 
+def _rows(records):
+    return np.ascontiguousarray(records, dtype=np.uint8).reshape(-1, RECORD_BYTES)
+
+
 def unpack_voxel_records(records):
-    return np.ascontiguousarray(records, dtype=np.uint8).reshape(-1, RECORD_BYTES).view(VOX_RECORD)[:, 0]
+    """Structured view (x, y, z, pad, count, first) of (V, 16) voxel records."""
+    return _rows(records).view(VOX_RECORD)[:, 0]
 
 
 def unpack_sample_records(records):
-    return np.ascontiguousarray(records, dtype=np.uint8).reshape(-1, RECORD_BYTES).view(SMP_RECORD)[:, 0]
+    """Structured view (x, y, z, pad, index, distance) of (T, 16) sample records."""
+    return _rows(records).view(SMP_RECORD)[:, 0]
 
 
 # Job results
@@ -567,7 +573,8 @@ def _early_counters(result, held, full_index):
     result.counters = {"CNT_POINTS": None, "CNT_RD_BEATS": None, "CNT_WR_BEATS": 0}
     result.counter_bounds = {
         "CNT_POINTS": (full_index + 1, held.count),
-        "CNT_RD_BEATS": (read_beats(full_index + 1, held.stride), read_beats(held.count, held.stride)),
+        "CNT_RD_BEATS": (read_beats(full_index + 1, held.stride),
+                         read_beats(held.count, held.stride)),
         "CNT_WR_BEATS": (0, 0),
     }
 

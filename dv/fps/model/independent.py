@@ -56,11 +56,12 @@ class Fps:
     runner_up: np.ndarray
 
 
-def fps_float64(points, start, count):
+def fps_float64(points, start, count, top_two=True):
     """Farthest-point sampling in float64, lowest index on a tie.
 
-    Also gives each iteration's largest and second largest distance over all
-    points, taken ones included (they are at distance 0 by then).
+    With top_two it also gives each iteration's largest and second largest
+    distance over all points, taken ones included (they are at distance 0 by
+    then).
     """
     cloud = np.asarray(points, dtype=np.float64).reshape(-1, 3)
     nearest = np.full(len(cloud), np.inf)
@@ -73,9 +74,13 @@ def fps_float64(points, start, count):
     for _ in range(1, count):
         gap = cloud - cloud[picks[-1]]
         nearest = np.minimum(nearest, np.einsum("ij,ij->i", gap, gap))
-        top_two = np.partition(nearest, len(nearest) - 2)[-2:] if len(nearest) > 1 else [-1.0, nearest[0]]
-        largest.append(top_two[1])
-        runner_up.append(top_two[0])
+        if top_two:
+            if len(nearest) > 1:
+                ranked = np.partition(nearest, len(nearest) - 2)[-2:]
+            else:
+                ranked = [-1.0, nearest[0]]
+            largest.append(ranked[1])
+            runner_up.append(ranked[0])
         pick = int(np.argmax(np.where(used, -np.inf, nearest)))
         picks.append(pick)
         chosen.append(nearest[pick])
