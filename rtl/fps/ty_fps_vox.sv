@@ -230,7 +230,9 @@ module ty_fps_vox
 
   // Issue the lookup when both buffers and the output queue have room for it
   assign out_room = (32'(out_count) + 32'(d_valid_r) + 32'(e_valid_r) + 1) <= OUT_DEPTH;
-  assign issue = k_valid_r && (&table_room) && out_room && !failed_r && !i_stop;
+  // A stop flushes every stage at the edge, so the issue need not wait for it; a table access in
+  // that cycle is harmless because the clear follows
+  assign issue = k_valid_r && (&table_room) && out_room && !failed_r;
   assign k_take = !k_valid_r || issue;
   assign o_stall = k_valid_r && !(&table_room) && out_room && !failed_r && !i_stop;
 

@@ -43,8 +43,8 @@ module ty_fps_vox_table
   logic                                     e_valid_r;
   logic [    BUCKET_W-1:0]                  e_bucket_r;
   logic [ HASH_WORD_W-1:0]                  e_row_r;
+  logic                                     e_same_r;
   logic                                     prev_valid_r;
-  logic [    BUCKET_W-1:0]                  prev_bucket_r;
   logic [ HASH_WORD_W-1:0]                  prev_row_r;
 
   // Write selection
@@ -177,14 +177,13 @@ module ty_fps_vox_table
     end
     e_bucket_r <= d_bucket_r;
     e_row_r    <= d_row;
-    if (i_insert) begin
-      prev_bucket_r <= e_bucket_r;
-      prev_row_r    <= i_insert_row;
-    end
+    e_same_r   <= (d_bucket_r == e_bucket_r);
+    prev_row_r <= i_insert_row;
   end
 
-  // Patch with the insert of the last cycle, which the buffer did not yet hold at the patch above
-  assign o_row = (prev_valid_r && (prev_bucket_r == e_bucket_r)) ? prev_row_r : e_row_r;
+  // Patch with the insert of the last cycle, which the buffer did not yet hold at the patch above.
+  // That insert came from the point one stage ahead, so the bucket compare is done a cycle early.
+  assign o_row = (prev_valid_r && e_same_r) ? prev_row_r : e_row_r;
 
   // Merge an insert into the entry of its bucket, or take the first free entry
   always_comb begin

@@ -14,6 +14,9 @@ module tb_ty_fps_vox;
   // Cycles a pass may take beyond one a point before the watchdog ends the run
   localparam int unsigned WATCHDOG_SLACK = 20000;
 
+  // Cycles from the first pair taken to done beyond one a point and the stalls, at full rate
+  localparam int PIPE_CYCLES = 8;
+
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
   logic                     start = 1'b0;
@@ -139,13 +142,14 @@ module tb_ty_fps_vox;
   endfunction
 
   // Keys with the same buckets as zero, by Gaussian elimination over GF(2)
-  function automatic void null_space(int choices, ref logic [KEY_W-1:0] basis[$]);
+  function automatic void null_space(int choices, ref logic [KEY_W-1:0] basis[$],
+                                     input int bucket_bits = 12);
     logic [KEY_W-1:0] rows[$];
     int pivots[$];
     int r = 0;
     basis.delete();
     for (int t = 0; t < choices; t++) begin
-      for (int j = 0; j < 12; j++) begin
+      for (int j = 0; j < bucket_bits; j++) begin
         logic [KEY_W-1:0] mask;
         for (int i = 0; i < KEY_W; i++) mask[i] = hash_rows[t][i][j];
         rows.push_back(mask);
@@ -266,12 +270,12 @@ module tb_ty_fps_vox;
       end
       p.last = (i + lanes == pass_pts.size());
       while ($urandom_range(99) < gap_pct) @(negedge clk);
-      pair_valid <= 1'b1;
-      pair <= p;
+      pair_valid = 1'b1;
+      pair = p;
       do @(posedge clk); while (!(pair_ready && rst_n && !stop));
       @(negedge clk);
-      pair_valid <= 1'b0;
-      pair <= '0;
+      pair_valid = 1'b0;
+      pair = '0;
       i += lanes;
     end
   endtask
@@ -293,7 +297,7 @@ module tb_ty_fps_vox;
   // Run one pass against the reference. A pass ends by done, full, stop after stop_after points
   // or a reset after stop_after points.
   task automatic run_pass(string name, int edge_bits, int ready, int gap_pct, bit stride16,
-                          int stop_after = -1, bit reset_instead = 1'b0, bit measure = 1'b0);
+                          int stop_after = -1, bit reset_instead = 1'b0, int measure = 0);
     int n = pass_pts.size();
     int s = $urandom_range(n - 1);
     longint limit;
@@ -377,18 +381,24 @@ module tb_ty_fps_vox;
       @(negedge clk);
       if (!clearing) fail("no clear after done");
       if (done_pulses != 1) fail($sformatf("%0d done pulses", done_pulses));
-      if (measure) begin
-        real rate = real'(n) / real'(done_at - first_take_at);
+      if (measure > 0) begin
+        longint cycles = done_at - first_take_at;
+        real rate = real'(n) / real'(cycles);
         $display("pass %s: %0d points in %0d cycles, %.3f points a cycle, %0d stall cycles", name,
-                 n, done_at - first_take_at, rate, stall_cycles);
-        if (rate < RATE_TARGET) fail($sformatf("rate %.3f below %.2f", rate, RATE_TARGET));
+                 n, cycles, rate, stall_cycles);
+        if (cycles - n - stall_cycles > PIPE_CYCLES || cycles - n - stall_cycles < 0) begin
+          fail($sformatf("%0d cycles beyond the points and stalls", cycles - n - stall_cycles));
+        end
+        if (measure > 1 && rate < RATE_TARGET) begin
+          fail($sformatf("rate %.3f below %.2f", rate, RATE_TARGET));
+        end
       end else begin
         $display("pass %s: done, %0d voxels, %0d stall cycles", name, voxels, stall_cycles);
       end
     end else if (stop_after >= 0) begin
       disable fork;
       if (reset_instead) begin
-        pair_valid <= 1'b0;
+        pair_valid = 1'b0;
         rst_n <= 1'b0;
         repeat (3) @(negedge clk);
         rst_n <= 1'b1;
@@ -402,7 +412,7 @@ module tb_ty_fps_vox;
     end else begin
       disable fork;
     end
-    pair_valid <= 1'b0;
+    pair_valid = 1'b0;
     scoring = 1'b0;
     ready_pct = 100;
   endtask
@@ -410,14 +420,14 @@ module tb_ty_fps_vox;
   // Stop for one to three cycles, then expect the clear
   task automatic do_stop();
     int cycles = 1 + $urandom_range(2);
-    if (!pair_valid) pair <= '{valid: 2'b01, default: '0};
-    pair_valid <= 1'b1;
+    if (!pair_valid) pair = '{valid: 2'b01, default: '0};
+    pair_valid = 1'b1;
     stop <= 1'b1;
     @(negedge clk);
     if (!clearing) fail("no clear after stop");
     repeat (cycles - 1) @(negedge clk);
     stop <= 1'b0;
-    pair_valid <= 1'b0;
+    pair_valid = 1'b0;
     @(negedge clk);
   endtask
 
@@ -516,6 +526,23 @@ module tb_ty_fps_vox;
     repeat (others) pass_pts.push_back(key_point(KEY_W'({$urandom(), $urandom()})));
   endfunction
 
+  // New keys whose buckets all sit in one bank of each table, so reads and writes meet
+  function automatic void scene_one_bank(int n, int repeat_pct);
+    logic [KEY_W-1:0] basis[$];
+    logic [KEY_W-1:0] base = KEY_W'({$urandom(), $urandom()});
+    logic [KEY_W-1:0] keys[$];
+    null_space(2, basis, 4);
+    pass_pts.delete();
+    repeat (n) begin
+      logic [KEY_W-1:0] key = base;
+      foreach (basis[k]) if ($urandom_range(1)) key ^= basis[k];
+      if ((ref_bucket(key, 0) ^ ref_bucket(base, 0)) % 16 != 0) $fatal(1, "key left bank 0");
+      if (keys.size() > 0 && $urandom_range(99) < repeat_pct) key = keys[$urandom_range(keys.size() - 1)];
+      keys.push_back(key);
+      pass_pts.push_back(key_point(key));
+    end
+  endfunction
+
   // Coordinates at the int16 extremes
   function automatic void scene_edges(int n);
     int values[] = '{-32768, -32767, -16384, -2, -1, 0, 1, 2, 16383, 32766, 32767};
@@ -561,13 +588,15 @@ module tb_ty_fps_vox;
     if (!clearing) fail("no clear in the first cycle after reset");
 
     scene_scan(2, 2400);
-    run_pass("scan", 4, 100, 0, 1'b0, .measure(1'b1));
+    run_pass("scan", 4, 100, 0, 1'b0, .measure(2));
     scene_scan(1, 1600);
     run_pass("scan_backpressure", 3, 60, 20, 1'b1);
     scene_random(3000, 60);
     run_pass("random", 3, 70, 10, 1'b0);
     scene_random(3000, 30000);
     run_pass("random_new_keys", 0, 100, 0, 1'b0);
+    scene_one_bank(1500, 10);
+    run_pass("one_bank", 0, 100, 0, 1'b1, .measure(1));
     scene_same_key();
     run_pass("same_key", 0, 80, 0, 1'b0);
     scene_collide(1, 12, 40);
