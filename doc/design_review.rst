@@ -563,3 +563,105 @@ the case, unit testbenches under ``dv/lhr/unit`` and top-level tests of
        0.5 to 2 bins.
      - scene_boxes (0.5), scene_walls_narrow (0.75), scene_ground (1),
        scene_boxes_wide (1.5) and scene_walls (2)
+
+Tychy-FPS design changes
+------------------------
+
+The departures of the Tychy-FPS design description from its agreed plan were
+worked through by one reviewer who had only the requirements and the
+description, and no RTL or testbench was read or run. The meet rates in
+FPS-D3 were computed from the hash rows of the interface specification with a
+short script that is not part of the project.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FPS-D1
+     - A scan-ordered frame in which runs of eight consecutive points fall in
+       one voxel. Every point reads and then writes the row of its slot, and
+       the bank is single-port, so a run of L points holds one bank for about
+       2L cycles. The voxel pass then takes about 0.5 points a cycle, against
+       0.95 for N / ``CNT_READ``. Points that alternate between slot s and
+       s xor 32 hit the same bank in the same way.
+     - Missed target
+     - Keep the row of the current slot in the modify stage while the
+       following points hit that row (the slot or its partner), and read and
+       write a row only when the run moves to another row. A read is issued
+       only for a row that is neither held nor in flight.
+     - Open
+   * - FPS-D2
+     - Points p and p + 1 carry the same new key. The lookup of p + 1 reads
+       both buckets before the insert of p is written, so it misses the key
+       and opens a second voxel for it. With two different new keys that
+       share a bucket, the second insert rewrites the whole bucket word from
+       its stale read and erases the first entry, and the fill counts that
+       choose the table are stale as well. V, the records and the
+       ``VOXEL_FULL`` prediction are all wrong. The description names no
+       forwarding of inserts.
+     - Data corruption
+     - Compare every lookup with the key and bucket word of each insert that
+       is between its read and its write, take the slot on a key match, and
+       use the forwarded bucket words and stash count both to choose the
+       table and to build the written word. The description should give this
+       window and the forwarding.
+     - Open
+   * - FPS-D3
+     - A scan-ordered raster of 16,384 points, each opening a voxel (E = 0).
+       With the specified hash, the lookup of point p + 1 or p + 3 falls in
+       the bank that the insert of point p writes, in the same table, for
+       7.8 % of points, and a ring-shaped frame gives 4.4 % to 6.4 % for
+       distances 1 to 4. Each meet costs a cycle, so N / ``CNT_READ`` is at
+       most 0.93 for the raster before any other loss, against 0.95.
+     - Missed target
+     - Queue inserts per table and retire one whenever its bank is not read
+       in that cycle. A lookup uses one bank of each table, so 15 of 16 banks
+       are free every cycle. Lookups search the queue as in FPS-D2, and the
+       pass stalls only when a queue is full.
+     - Open
+   * - FPS-D4
+     - A ``SAMPLE`` job with N = 40, or a ``VOXEL_SAMPLE`` job with V = 40.
+       Entries 8 to 31 are still only in the half-row buffer when the last
+       entry is taken, and their rows are written after it. ``rd_idle`` and
+       ``finish_done`` are both defined without this flush, so nothing holds
+       ``smp_start`` and the first wide read of row 0 until it is done. A read
+       that gets ahead gives the lanes the old contents of those entries
+       (accumulation entries after a voxel pass).
+     - Unclear description (allows data corruption)
+     - Add a store output that is high when the half-row buffer is empty and
+       no row write is pending, and start sampling only when it is high. The
+       description should say how many cycles the flush takes.
+     - Open
+   * - FPS-D5
+     - ``ABORT`` is written while write bursts are outstanding, and one of
+       them answers SLVERR in the drain. The job ends with both ``ABORTED``
+       and ``WRITE_ERROR``, but the description says that an error sets
+       ``IRQ_STATUS.ERROR`` and that an abort sets no interrupt bit, so
+       ``o_irq`` cannot be predicted. It also leaves open an ``ABORT`` write
+       that takes effect in the cycle in which the job ends done, and one in
+       the cycle in which ``VOXEL_FULL`` or a bus error starts the drain.
+     - Unclear description
+     - State one rule for each case, for example that ``IRQ_STATUS.ERROR``
+       is set whenever the job ends with a non-zero ``ERROR``, that an
+       ``ABORT`` taking effect in the cycle in which ``BUSY`` falls is
+       ignored, and that an ``ABORT`` in the cycle in which an error starts
+       the drain also sets ``ABORTED``.
+     - Open
+   * - FPS-D6
+     - ``ABORT`` or a read error arrives while point p, a new key whose
+       bucket lies in the first row that the clear writes, is between its
+       lookup read and its insert write. The description starts the clear
+       after ``vox_done`` and after ``vox_full`` but says nothing for an
+       abort or a read error. If the clear passes that row before the late
+       insert lands, the key survives into the next voxel job, and its points
+       join a slot that was never opened there.
+     - Unclear description (allows data corruption)
+     - Whatever ends the pass, start the clear only when the voxel pass
+       reports that no lookup or insert is in flight, and drop every insert
+       that ``stop`` catches before its write.
+     - Open
