@@ -50,7 +50,6 @@ module ty_fps_store
   bank_mask_t                                      acc_wr_hit;
   bank_mask_t                                      acc_busy;
   logic       [STORE_BANK_W-1:0]                   acc_rd_bank_r;
-  logic                                            wide_busy;
 
   // Append state
   app_index_t                                      app_index_r;
@@ -75,9 +74,10 @@ module ty_fps_store
   // Append and flush writes
   bank_mask_t                                      app_wr;
   logic       [ STORE_BANKS-1:0][ STORE_ROW_W-1:0] app_wr_row;
-  point_t     [ STORE_BANKS-1:0]                   app_wr_point;
   bank_mask_t                                      flush_wr;
-  bank_mask_t                                      fill_wr;
+  logic       [ STORE_BANKS-1:0][STORE_WORD_W-1:0] app_word;
+  bank_mask_t                                      bank_read;
+  bank_mask_t                                      bank_write;
 
   // Entries as the lanes first see them
   function automatic fps_entry_t fresh_entry(point_t point);
@@ -104,41 +104,38 @@ module ty_fps_store
     if (i_acc_wr_en) acc_wr_hit[i_acc_wr_bank] = 1'b1;
   end
 
-  assign acc_busy  = acc_rd_hit | acc_wr_hit;
-  assign wide_busy = i_wide_rd_en || (|i_wide_wr_en);
+  assign acc_busy = acc_rd_hit | acc_wr_hit;
 
   // Place the next two entries of the append run
   always_comb begin
     for (int k = 0; k < APP_LANES; k++) begin
       lane_index[k] = app_index_r + app_index_t'(k);
       lane_upper[k] = lane_index[k][HALF_BIT];
-      lane_bank[k]  = lane_index[k][STORE_BANK_W-1:0];
-      lane_row[k]   = lane_index[k][HALF_BIT+1+:STORE_ROW_W];
-      lane_wait[k]  = lane_upper[k] && acc_busy[lane_bank[k]];
+      lane_bank[k] = lane_index[k][STORE_BANK_W-1:0];
+      lane_row[k] = lane_index[k][HALF_BIT+1+:STORE_ROW_W];
+      lane_wait[k]  = lane_upper[k] &&
+          ((i_acc_rd_en && i_acc_rd_bank == lane_bank[k]) ||
+           (i_acc_wr_en && i_acc_wr_bank == lane_bank[k]));
     end
   end
 
   // Hold appends while a flush runs, and while either possible write meets the accumulation port.
   // Ready looks only at the run's position, not at the offered entries, so it never waits on
   // the appender's valid.
-  assign o_app_ready = i_rst_n && !flush_r && !wide_busy && !(|lane_wait);
+  assign o_app_ready = i_rst_n && !flush_r && !(|lane_wait);
   assign app_take = i_app_valid && o_app_ready;
   assign lane_valid = app_take ? i_app.valid : '0;
   assign app_taken = app_index_t'(lane_valid[0]) + app_index_t'(lane_valid[1]);
 
   // Write a bank once both halves of its row are known
   always_comb begin
-    app_wr       = '0;
-    app_wr_row   = '0;
-    app_wr_point = '0;
-    pending_nxt  = pending_r;
+    app_wr      = '0;
+    pending_nxt = pending_r;
     for (int k = 0; k < APP_LANES; k++) begin
       if (lane_valid[k]) begin
         if (lane_upper[k]) begin
-          app_wr[lane_bank[k]]       = 1'b1;
-          app_wr_row[lane_bank[k]]   = lane_row[k];
-          app_wr_point[lane_bank[k]] = i_app.point[k];
-          pending_nxt[lane_bank[k]]  = 1'b0;
+          app_wr[lane_bank[k]]      = 1'b1;
+          pending_nxt[lane_bank[k]] = 1'b0;
         end else begin
           pending_nxt[lane_bank[k]] = 1'b1;
         end
@@ -148,8 +145,7 @@ module ty_fps_store
 
   // Write the rows that hold only lower halves, each bank as soon as the accumulation port
   // leaves it
-  assign flush_wr = (flush_r && !wide_busy) ? (pending_r & ~acc_busy) : '0;
-  assign fill_wr  = flush_wr;
+  assign flush_wr = flush_r ? (pending_r & ~acc_busy) : '0;
 
   always_comb begin
     flush_nxt = flush_r;
@@ -196,40 +192,39 @@ module ty_fps_store
 
   assign o_start_point = start_point_r;
 
-  // Steer each bank: wide port, then accumulation, then appends and flushes
+  // Form each bank's append or flush word from the run position alone, so that the late
+  // handshake selects no data
   always_comb begin
     for (int b = 0; b < STORE_BANKS; b++) begin
-      bank_en[b]    = 1'b0;
-      bank_we[b]    = 1'b0;
-      bank_addr[b]  = '0;
-      bank_wdata[b] = '0;
-      if (i_wide_rd_en) begin
-        bank_en[b]   = 1'b1;
-        bank_addr[b] = i_wide_rd_row;
-      end else if (i_wide_wr_en[b]) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = i_wide_wr_row;
-        bank_wdata[b] = i_wide_wdata[b];
-      end else if (acc_rd_hit[b]) begin
-        bank_en[b]   = 1'b1;
-        bank_addr[b] = i_acc_rd_row;
-      end else if (acc_wr_hit[b]) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = i_acc_wr_row;
-        bank_wdata[b] = i_acc_wdata;
-      end else if (app_wr[b]) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = app_wr_row[b];
-        bank_wdata[b] = {fresh_entry(app_wr_point[b]), fresh_entry(half_row_r[b])};
-      end else if (fill_wr[b]) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = half_row_addr_r;
-        bank_wdata[b] = {filler_entry(), fresh_entry(half_row_r[b])};
+      if (flush_r) begin
+        app_wr_row[b] = half_row_addr_r;
+        app_word[b]   = {filler_entry(), fresh_entry(half_row_r[b])};
+      end else if (lane_bank[0] == STORE_BANK_W'(b)) begin
+        app_wr_row[b] = lane_row[0];
+        app_word[b]   = {fresh_entry(i_app.point[0]), fresh_entry(half_row_r[b])};
+      end else begin
+        app_wr_row[b] = lane_row[1];
+        app_word[b]   = {fresh_entry(i_app.point[1]), fresh_entry(half_row_r[b])};
       end
+    end
+  end
+
+  // Steer each bank: wide port, then accumulation, then appends and flushes
+  assign bank_read  = {STORE_BANKS{i_wide_rd_en}} | acc_rd_hit;
+  assign bank_write = i_wide_wr_en | acc_wr_hit | app_wr | flush_wr;
+
+  always_comb begin
+    for (int b = 0; b < STORE_BANKS; b++) begin
+      bank_en[b] = bank_read[b] || bank_write[b];
+      bank_we[b] = bank_write[b] && !bank_read[b];
+      if (i_wide_rd_en) bank_addr[b] = i_wide_rd_row;
+      else if (i_wide_wr_en[b]) bank_addr[b] = i_wide_wr_row;
+      else if (acc_rd_hit[b]) bank_addr[b] = i_acc_rd_row;
+      else if (acc_wr_hit[b]) bank_addr[b] = i_acc_wr_row;
+      else bank_addr[b] = app_wr_row[b];
+      if (i_wide_wr_en[b]) bank_wdata[b] = i_wide_wdata[b];
+      else if (acc_wr_hit[b]) bank_wdata[b] = i_acc_wdata;
+      else bank_wdata[b] = app_word[b];
     end
   end
 
@@ -257,6 +252,10 @@ module ty_fps_store
   assign o_wide_rdata = bank_rdata;
 
 `ifndef SYNTHESIS
+  logic wide_busy;
+
+  assign wide_busy = i_wide_rd_en || (|i_wide_wr_en);
+
   // Ports keep to their own phases
   a_acc_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -279,7 +278,7 @@ module ty_fps_store
       MAX_ENTRIES));
   a_no_lost_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (app_wr & (acc_busy | {STORE_BANKS{wide_busy}})) == '0);
+      ((app_wr | flush_wr) & (acc_busy | {STORE_BANKS{wide_busy}})) == '0);
 
   // A half-row buffer slot is filled once and emptied once
   a_pending_matches_run :
