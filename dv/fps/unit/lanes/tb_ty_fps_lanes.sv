@@ -35,6 +35,11 @@ module tb_ty_fps_lanes;
   logic [STORE_BANK_W-1:0] acc_rd_bank = '0;
   logic [STORE_ROW_W-1:0] acc_rd_row = '0;
   logic [STORE_WORD_W-1:0] acc_rdata;
+  logic acc_wr_en = 1'b0;
+  logic [STORE_BANK_W-1:0] acc_wr_bank = '0;
+  logic [STORE_ROW_W-1:0] acc_wr_row = '0;
+  logic [STORE_WORD_W-1:0] acc_wdata = '0;
+  bit acc_manual = 1'b0;
   logic app_valid = 1'b0;
   logic app_ready;
   append_t app = '0;
@@ -92,10 +97,10 @@ module tb_ty_fps_lanes;
       .i_acc_rd_bank  (acc_rd_bank),
       .i_acc_rd_row   (acc_rd_row),
       .o_acc_rdata    (acc_rdata),
-      .i_acc_wr_en    (1'b0),
-      .i_acc_wr_bank  ('0),
-      .i_acc_wr_row   ('0),
-      .i_acc_wdata    ('0),
+      .i_acc_wr_en    (acc_wr_en),
+      .i_acc_wr_bank  (acc_wr_bank),
+      .i_acc_wr_row   (acc_wr_row),
+      .i_acc_wdata    (acc_wdata),
       .i_app_valid    (app_valid),
       .o_app_ready    (app_ready),
       .i_app          (app),
@@ -182,7 +187,9 @@ module tb_ty_fps_lanes;
       SCENE_SMALL: return int'(rand_range(rng_data, 0, 3)) - 1;
       SCENE_SAME: return (axis == 0) ? -1234 : (axis == 1) ? 77 : 32000;
       SCENE_CORNERS: begin
-        case (rand_range(rng_data, 0, 5))
+        case (rand_range(
+            rng_data, 0, 5
+        ))
           0: return -32768;
           1: return -32767;
           2: return 32767;
@@ -219,9 +226,18 @@ module tb_ty_fps_lanes;
           if (got !== want) begin
             fail($sformatf(
                  "record %0d: got index %0d (%0d,%0d,%0d) distance %0d, expected index %0d (%0d,%0d,%0d) distance %0d",
-                 records_this_job, got.index, got.point.x, got.point.y, got.point.z,
-                 got.distance, want.index, want.point.x, want.point.y, want.point.z,
-                 want.distance));
+                 records_this_job,
+                 got.index,
+                 got.point.x,
+                 got.point.y,
+                 got.point.z,
+                 got.distance,
+                 want.index,
+                 want.point.x,
+                 want.point.y,
+                 want.point.z,
+                 want.distance
+                 ));
           end
           if (rec.last !== (expect_q.size() == 0)) begin
             fail($sformatf("record %0d: last flag %0b", records_this_job, rec.last));
@@ -235,16 +251,131 @@ module tb_ty_fps_lanes;
         fail("lanes busy after a stop");
       end
       if (app_valid && !app_ready) app_stall_cycles++;
+      for (int b = 0; b < STORE_BANKS; b++) begin
+        if (wide_wr_en[b] && 2 * LANES * int'(wide_wr_row) + b >= int'(smp_entries)) begin
+          fail($sformatf("write of bank %0d row %0d, which holds no entry below C", b, wide_wr_row
+               ));
+        end
+      end
     end
+    if (stop && (wide_rd_en || (|wide_wr_en) || rec_valid))
+      fail("store access or record in a stop");
   end
 
   // Writer backpressure and accumulation-port reads that meet the appends
   always @(negedge clk) begin
     rec_ready = chance(rng_ready, ready_pct);
-    acc_rd_en = rst_n && chance(rng_acc, acc_pct);
-    acc_rd_bank = STORE_BANK_W'(rand_range(rng_acc, 0, STORE_BANKS - 1));
-    acc_rd_row = STORE_ROW_W'(rand_range(rng_acc, 0, STORE_ROWS - 1));
+    if (!acc_manual) begin
+      acc_rd_en   = rst_n && chance(rng_acc, acc_pct);
+      acc_rd_bank = STORE_BANK_W'(rand_range(rng_acc, 0, STORE_BANKS - 1));
+      acc_rd_row  = STORE_ROW_W'(rand_range(rng_acc, 0, STORE_ROWS - 1));
+    end
   end
+
+  // Read every row of a loaded cloud through the accumulation port and check that entry i sits
+  // in bank i mod 32, row i / 64, upper half when bit 5 is set, as a fresh entry
+  task automatic check_layout(int entries);
+    int rows;
+    int bad;
+    rows = (entries + 2 * LANES - 1) / (2 * LANES);
+    bad = 0;
+    acc_manual = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int r = 0; r < rows; r++) begin
+      for (int b = 0; b < STORE_BANKS; b++) begin
+        acc_rd_en   = 1'b1;
+        acc_rd_bank = STORE_BANK_W'(b);
+        acc_rd_row  = STORE_ROW_W'(r);
+        @(negedge clk);
+        acc_rd_en   = 1'b0;
+        acc_rd_bank = STORE_BANK_W'(b + 1);
+        @(posedge clk);
+        for (int h = 0; h < 2; h++) begin
+          int i;
+          fps_entry_t entry;
+          i = 2 * LANES * r + LANES * h + b;
+          entry = fps_entry_t'(acc_rdata[h*ENTRY_W+:ENTRY_W]);
+          if (i < entries && (entry.point !== {16'(ref_z[i]), 16'(ref_y[i]), 16'(ref_x[i])} ||
+                              entry.distance !== DIST_W'(REF_DIST_MAX) || entry.taken !== 1'b0)) begin
+            bad++;
+            if (bad < 5)
+              fail($sformatf("entry %0d in bank %0d row %0d half %0d: %h", i, b, r, h, entry));
+          end
+        end
+      end
+    end
+    acc_manual = 1'b0;
+  endtask
+
+  // Write and read words through the accumulation port, a read and a write to different banks
+  // in one cycle
+  task automatic acc_port_test(int words);
+    logic [STORE_WORD_W-1:0] image[int];
+    int keys[$];
+    int bad;
+    bad = 0;
+    acc_manual = 1'b1;
+    @(negedge clk);
+    for (int k = 0; k < words; k++) begin
+      int key;
+      key = int'(rand_range(rng_acc, 0, STORE_BANKS * STORE_ROWS - 1));
+      acc_wr_en = 1'b1;
+      acc_wr_bank = STORE_BANK_W'(key % STORE_BANKS);
+      acc_wr_row = STORE_ROW_W'(key / STORE_BANKS);
+      for (int w = 0; w < STORE_WORD_W / 64; w++) acc_wdata[w*64+:64] = rand64(rng_acc);
+      image[key] = acc_wdata;
+      keys.push_back(key);
+      acc_rd_en = 1'b0;
+      if (keys.size() > 1) begin
+        int other;
+        other = keys[rand_range(rng_acc, 0, keys.size()-2)];
+        if (other % STORE_BANKS != key % STORE_BANKS) begin
+          acc_rd_en   = 1'b1;
+          acc_rd_bank = STORE_BANK_W'(other % STORE_BANKS);
+          acc_rd_row  = STORE_ROW_W'(other / STORE_BANKS);
+        end
+      end
+      @(negedge clk);
+      acc_wr_en = 1'b0;
+      if (acc_rd_en) begin
+        int other;
+        other = int'(acc_rd_row) * STORE_BANKS + int'(acc_rd_bank);
+        acc_rd_en = 1'b0;
+        acc_rd_bank = acc_rd_bank + 1'b1;
+        @(posedge clk);
+        if (acc_rdata !== image[other]) begin
+          bad++;
+          if (bad < 5)
+            fail($sformatf("accumulation read of bank %0d row %0d", acc_rd_bank, acc_rd_row));
+        end
+      end
+      acc_rd_en = 1'b0;
+    end
+    acc_manual = 1'b0;
+    $display("accumulation port: %0d writes, %0d errors", words, bad);
+  endtask
+
+  // Append part of a cloud and stop in mid-run
+  task automatic stopped_load(int entries, int taken);
+    make_cloud(SCENE_RANDOM, entries);
+    acc_pct = 30;
+    for (int i = 0; i < taken; i++) begin
+      @(negedge clk);
+      app = '0;
+      app.valid[0] = 1'b1;
+      app.point[0] = {16'(ref_z[i]), 16'(ref_y[i]), 16'(ref_x[i])};
+      app_valid = 1'b1;
+      @(posedge clk);
+      while (!app_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    app_valid = 1'b0;
+    acc_pct = 0;
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    $display("stop after %0d appends", taken);
+  endtask
 
   // Append the cloud, one or two entries a cycle with gaps
   task automatic load(int entries);
@@ -294,6 +425,7 @@ module tb_ty_fps_lanes;
     capture_index = SLOT_W'(first);
     acc_pct = 30;
     load(entries);
+    if (entries <= 3000) check_layout(entries);
     reference(entries, count, first);
     ready_pct = ready;
     records_this_job = 0;
@@ -312,21 +444,22 @@ module tb_ty_fps_lanes;
     cycles = cycle - started;
     @(negedge clk);
     @(negedge clk);
-    if (records_this_job != count) fail($sformatf("%s: %0d records, expected %0d", name,
-                                                  records_this_job, count));
+    if (records_this_job != count)
+      fail($sformatf("%s: %0d records, expected %0d", name, records_this_job, count));
     if (done_pulses != 1) fail($sformatf("%s: %0d done pulses", name, done_pulses));
     if (!smp_idle) fail($sformatf("%s: not idle after done", name));
     limit = ((entries + LANES - 1) / LANES + SAMPLE_OVERHEAD) * count;
-    $display("%s: C=%0d T=%0d first=%0d, %0d cycles, %.1f a sample against %0d%s", name,
-             entries, count, first, cycles, real'(cycles) / count, limit / count,
+    $display("%s: C=%0d T=%0d first=%0d, %0d cycles, %.1f a sample against %0d%s", name, entries,
+             count, first, cycles, real'(cycles) / count, limit / count,
              (ready == 100) ? "" : " (backpressure)");
-    if (measure && cycles > limit) fail($sformatf("%s: %0d cycles over the limit of %0d", name,
-                                                  cycles, limit));
+    if (measure && cycles > limit)
+      fail($sformatf("%s: %0d cycles over the limit of %0d", name, cycles, limit));
     jobs++;
   endtask
 
   // Start a job, end it with a stop in mid-iteration, and check it goes quiet
-  task automatic stopped_job(scene_e scene, int entries, int count, int first, int wait_cycles);
+  task automatic stopped_job(scene_e scene, int entries, int count, int first, int wait_cycles,
+                             bit use_reset = 1'b0);
     make_cloud(scene, entries);
     capture_index = SLOT_W'(first);
     load(entries);
@@ -334,15 +467,21 @@ module tb_ty_fps_lanes;
     ready_pct = 50;
     start(entries, count, first);
     repeat (wait_cycles) @(negedge clk);
-    stop = 1'b1;
-    @(negedge clk);
-    stop = 1'b0;
+    if (use_reset) begin
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+    end else begin
+      stop = 1'b1;
+      @(negedge clk);
+      stop = 1'b0;
+    end
     expect_q.delete();
     repeat (STOP_LIMIT) @(negedge clk);
     expect_quiet = 1'b1;
     repeat (40) @(negedge clk);
     expect_quiet = 1'b0;
-    $display("stop after %0d cycles: quiet", wait_cycles);
+    $display("%s after %0d cycles: quiet", use_reset ? "reset" : "stop", wait_cycles);
   endtask
 
   task automatic reset_pulse();
@@ -380,10 +519,16 @@ module tb_ty_fps_lanes;
         job("one row", SCENE_RANDOM, 64, 64, 63, 100, 1'b0);
         job("half row", SCENE_RANDOM, 33, 20, 32, 30, 1'b0);
         stopped_job(SCENE_RANDOM, 500, 50, 7, 45);
+        for (int w = 30; w < 42; w++) stopped_job(SCENE_RANDOM, 300, 10, w, w);
         job("after stop", SCENE_RANDOM, 200, 30, pick_first(200), 80, 1'b0);
         stopped_job(SCENE_RANDOM, 130, 130, 0, 300);
         reset_pulse();
         job("after reset", SCENE_SMALL, 95, 95, 94, 100, 1'b0);
+        stopped_job(SCENE_CORNERS, 700, 40, 3, 250, 1'b1);
+        job("after reset in sampling", SCENE_RANDOM, 150, 20, 149, 100, 1'b0);
+        stopped_load(300, 77);
+        job("after stop in load", SCENE_RANDOM, 129, 50, 128, 60, 1'b0);
+        acc_port_test(400);
       end
       "rate": begin
         job("rate 1024", SCENE_RANDOM, 1024, 24, pick_first(1024), 100, 1'b1);
@@ -402,8 +547,8 @@ module tb_ty_fps_lanes;
           job($sformatf("random job %0d", k), scene, entries, count, pick_first(entries),
               int'(rand_range(rng_data, 20, 100)), 1'b0);
           if (chance(rng_data, 30)) begin
-            stopped_job(scene, entries, count, pick_first(entries),
-                        int'(rand_range(rng_data, 1, 200)));
+            stopped_job(scene, entries, count, pick_first(entries), int'(rand_range(rng_data, 1, 200
+                        )));
           end
         end
       end
