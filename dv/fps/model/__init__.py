@@ -15,7 +15,9 @@ fps_model (import as fm) gives every record and result register of a job:
   ``vox_records`` (V, 16) and ``smp_records`` (T, 16) as uint8, ``counters``
   (CNT_POINTS, CNT_RD_BEATS, CNT_WR_BEATS, None where the job ends early)
   with ``counter_bounds``, ``registers`` ({offset: value} of RES_VOXELS,
-  RES_SAMPLES, RES_FLAGS), ``status_error``, ``status()`` with
+  RES_SAMPLES, RES_FLAGS), ``register_checks()`` ((offset, expected,
+  mask) of STATUS, the results and the exact counters), ``status_error``,
+  ``status()`` with
   ``status_mask()`` (CLEARING is left out), ``irq_status``, and the
   intermediate ``slots``, ``start_slot``, ``first_sample``,
   ``voxel_counts``, ``voxel_first``, ``voxel_keys``, ``representatives``,
@@ -24,9 +26,11 @@ fps_model (import as fm) gives every record and result register of a job:
 * Memory images are dicts {16-byte aligned address: 16 bytes}.
   ``fm.lay_points(memory, points, job, rng)`` writes the input with random
   filler, ``fm.read_points(memory, job)`` reads it back,
-  ``result.record_writes()`` and ``result.record_addresses()`` give the final
-  records, and ``fm.check_memory(before, after, result, complete=None)``
-  lists what is wrong in memory after a job (empty when right).
+  ``result.record_writes()`` gives the records of a finished job,
+  ``result.record_addresses()`` those a stopped job may have written, and
+  ``fm.check_memory(before, after, result, complete=None)`` lists what is
+  wrong in memory after a job (empty when right). For a job stopped by a bus
+  error, ABORT or reset, pass the run_job result with complete=False.
 * ``fm.buckets(voxels)``, ``fm.place(keys)``, ``fm.voxel_pass``,
   ``fm.sample``, ``fm.unpack_voxel_records`` and ``fm.unpack_sample_records``
   expose the steps.

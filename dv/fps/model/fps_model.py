@@ -496,16 +496,37 @@ class FpsResult:
         return writes
 
     def record_addresses(self):
-        """{address: final record} of every record the job would write, done or not."""
+        """{address: final record} of every record the job may write.
+
+        Use it for a job that the testbench stops with a bus error, ABORT or a
+        reset, where each address holds its old contents or this record. A job
+        that ends with BAD_JOB or VOXEL_FULL writes nothing, so it has none.
+        """
+        if self.error in (ERR_BAD_JOB, ERR_VOXEL_FULL):
+            return {}
         held = self.job.held()
         writes = {}
-        if self.job.voxel_mode() and self.error != ERR_BAD_JOB:
+        if held.mode != SAMPLE:
             for number, record in enumerate(self.vox_records):
                 writes[(held.vox_addr + RECORD_BYTES * number) & ADDR_MASK] = bytes(record)
-        if self.job.sampling_mode() and self.error != ERR_BAD_JOB:
-            for number, record in enumerate(self.smp_records):
-                writes[(held.smp_addr + RECORD_BYTES * number) & ADDR_MASK] = bytes(record)
+        for number, record in enumerate(self.smp_records):
+            writes[(held.smp_addr + RECORD_BYTES * number) & ADDR_MASK] = bytes(record)
         return writes
+
+    def register_checks(self):
+        """(offset, expected, mask) of every register the job fixes, read after BUSY falls.
+
+        Covers STATUS (CLEARING masked), the three result registers and the
+        exact counters that the job fixes. IRQ_STATUS is left out, because
+        START leaves it alone: irq_status gives the bit the job sets.
+        """
+        checks = [(REG_STATUS, self.status(), self.status_mask())]
+        checks += [(offset, value, 0xFFFFFFFF) for offset, value in sorted(self.registers.items())]
+        for name in EXACT_COUNTERS:
+            value = self.counters.get(name)
+            if value is not None:
+                checks.append((COUNTER_OFFSETS[name], min(value, 0xFFFFFFFF), 0xFFFFFFFF))
+        return checks
 
 
 def read_beats(count, stride):
@@ -525,6 +546,8 @@ def run_job(points, job):
     points = np.asarray(points, dtype=np.int64).reshape(-1, 3)
     if len(points) != held.count:
         raise ValueError(f"{len(points)} points for a job of N = {held.count}")
+    if len(points) and (points.min() < -COORD_OFFSET or points.max() >= COORD_OFFSET):
+        raise ValueError("points outside the int16 range")
 
     # Voxel pass or load
     if held.mode == SAMPLE:
@@ -650,7 +673,7 @@ def check_memory(before, after, result, complete=None):
     """
     if complete is None:
         complete = result.done
-    finals = result.record_addresses() if result.error != ERR_BAD_JOB else {}
+    finals = result.record_addresses()
     zero = bytes(BEAT_BYTES)
     problems = []
     for address in sorted(set(before) | set(after) | set(finals)):

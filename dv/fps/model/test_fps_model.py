@@ -381,6 +381,44 @@ class MemoryTests(Group):
                          result.voxels + result.samples - 1)
         say("memory check finds wrong, stray and missing records")
 
+    def test_voxel_full_writes_nothing(self):
+        rng = np.random.default_rng(8)
+        scene = scenes.bucket_overflow(rng)
+        result = fm.run_job(scene.points, scene.job)
+        before = fm.lay_points({}, scene.points, scene.job, rng)
+        self.assertEqual(fm.check_memory(before, dict(before), result), [])
+        after = dict(before)
+        after[scene.job.vox_addr] = bytes(result.vox_records[0])
+        self.assertEqual(len(fm.check_memory(before, after, result, complete=False)), 1)
+        say("VOXEL_FULL: even a correct voxel record counts as a stray write")
+
+    def test_register_checks(self):
+        points = points_of([[0, 0, 0], [1, 1, 1], [100, 0, 0]])
+        result = fm.run_job(points, job_for(points, fm.VOXEL_SAMPLE, edge=4, samples=2))
+        checks = {offset: (value, mask) for offset, value, mask in result.register_checks()}
+        self.assertEqual(checks[fm.REG_STATUS], (0, 0xFFFFFFFD))
+        self.assertEqual(checks[fm.REG_RES_VOXELS][0], 2)
+        self.assertEqual(checks[fm.REG_RES_SAMPLES][0], 2)
+        self.assertEqual(checks[fm.COUNTER_OFFSETS["CNT_POINTS"]][0], 3)
+        self.assertEqual(checks[0x0A0][0], 2)
+        self.assertEqual(checks[0x0A4][0], 4)
+        full = fm.run_job(*self.overflow())
+        checks = {offset: value for offset, value, _ in full.register_checks()}
+        self.assertEqual(checks[fm.REG_STATUS], fm.ERR_VOXEL_FULL << 8)
+        self.assertNotIn(fm.COUNTER_OFFSETS["CNT_POINTS"], checks)
+        self.assertEqual(checks[fm.COUNTER_OFFSETS["CNT_WR_BEATS"]], 0)
+        say("register checks: STATUS, results and the exact counters")
+
+    def test_range_guard(self):
+        points = points_of([[0, 0, 32768]])
+        with self.assertRaises(ValueError):
+            fm.run_job(points, job_for(points, fm.VOXEL))
+        say("points outside int16 are refused")
+
+    def overflow(self):
+        scene = scenes.bucket_overflow(np.random.default_rng(9))
+        return scene.points, scene.job
+
 
 class IndependentTests(Group):
     def compare_grouping(self, points, edge, label):
