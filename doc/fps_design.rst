@@ -170,3 +170,35 @@ of which the architecture left open or got wrong for the memories at hand.
 * An abort sets ``STATUS.ABORTED`` and no interrupt, and the first sample
   record carries the distance 0xFFFFFFFF. The architecture does not say
   either.
+
+Hazards and their handling
+--------------------------
+
+The design review of these departures (Tychy-FPS design changes in the design
+review) found the hazards below, and the units handle them as stated.
+
+* Runs of one voxel (FPS-D1). A point whose store row, its own slot or the
+  row partner, is still in the accumulation pipeline takes the row from the
+  pipeline and does not read, so a run holds no bank for reads and the pass
+  keeps one point a cycle.
+* Inserts in flight (FPS-D2). Every lookup is compared with the key and the
+  bucket word of each insert that lies between its bucket read and its
+  write, including the inserts waiting in the write queues. A key match
+  takes that insert's slot, and the bucket fill counts that choose the table
+  and the bucket word that is written both include the inserts in flight.
+* Insert writes meeting lookups (FPS-D3). With the specified hash, a lookup
+  meets the previous insert's bank in about one point in thirteen on a
+  scan-ordered raster. Each choice table therefore queues its inserts and
+  retires one in a cycle in which its bank is not read, and lookups search
+  the queue. The pass stalls only when a queue is full, and ``CNT_VOX_STALL``
+  counts those cycles.
+* The last append (FPS-D4). The store writes every row that holds only a
+  lower-half entry in the cycle after the append flagged last is taken,
+  every pending bank at once. Control starts sampling at least one cycle
+  after that append, and the lanes read one cycle after their start, so the
+  flush is always complete before the first wide read. An assertion in the
+  store checks it.
+* The clear after an early end (FPS-D6). Whatever ends a voxel pass, the
+  clear starts only once no lookup or insert is in flight, and an insert
+  caught by ``stop`` is dropped before its write, so no write of the old
+  pass lands behind the clear.

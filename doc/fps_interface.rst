@@ -295,9 +295,15 @@ and takes every outstanding R and B response. Read data that arrive in the
 drain are discarded. ``BUSY`` falls when no response is outstanding. The
 first error of a job is the one reported, and of two in one cycle the lower
 code. A bus error during the drain of an abort is reported too, so
-``ABORTED`` and an error code can both be set. ``ABORT`` while idle, or
-during a drain, does nothing. A voxel job that ends in the voxel pass writes
-no record, because voxel records are written only after the pass.
+``ABORTED`` and an error code can both be set. ``IRQ_STATUS.ERROR`` is set
+whenever a job ends with an error code other than 0, whether or not
+``ABORTED`` is set. A voxel job that ends in the voxel pass writes no record,
+because voxel records are written only after the pass.
+
+``ABORT`` acts only while ``BUSY`` is 1 and the job is not in phase
+``DRAIN``. An ``ABORT`` that takes effect in the cycle in which an error
+starts the drain sets ``ABORTED`` as well. ``ABORT`` while idle, during a
+drain, or in the cycle in which the job ends as done does nothing.
 
 Memory after a job that did not complete holds, at each record address, the
 old contents or the job's final record. A record whose burst was not issued
@@ -437,8 +443,13 @@ Counters
 ~~~~~~~~
 
 Counters are zeroed by START, count the job until ``BUSY`` falls, and hold at
-2^32 - 1. The point, beat and record counts are exact. The cycle counts are
-measurements.
+2^32 - 1. For a job that is done, the point, beat and record counts are
+exact. For a job that ends early they count what was taken before ``BUSY``
+fell, which depends on how far the reader had run ahead, so only their bounds
+are given: ``CNT_POINTS`` is at most N and counts the points delivered to the
+voxel pass or load, and ``CNT_RD_BEATS`` counts every R beat taken, those of
+the drain included. A ``BAD_JOB`` leaves every counter at 0. The cycle counts
+are measurements.
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +475,8 @@ measurements.
      - Cycles in phase ``FLUSH``
    * - 0x094
      - ``CNT_POINTS``
-     - Input points taken from memory, N for a job that completes
+     - Input points delivered to the voxel pass or load, N for a job that is
+       done
    * - 0x098
      - ``CNT_VOX_STALL``
      - Cycles the voxel pass lost to meets on the hash table's RAM ports
