@@ -35,12 +35,10 @@ module ty_fps_vox
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STASH_CNT_W = STASH_W + 1;
-  localparam int unsigned WAY_CNT_W = WAY_W + 1;
   localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
   localparam logic [SLOT_W:0] SLOT_LIMIT = (SLOT_W + 1)'(MAX_ENTRIES);
 
   typedef logic [BUCKET_W-1:0][KEY_W-1:0] hash_mask_t;
-  typedef hash_entry_t [WAYS-1:0] bucket_t;
 
   // Gather, for each bucket bit, the key bits whose hash row sets it
   function automatic hash_mask_t hash_masks(input int unsigned choice);
@@ -64,95 +62,94 @@ module ty_fps_vox
   endfunction
 
   // Pass state
-  logic                                         running_r;
-  logic                                         failed_r;
-  logic                                         done_r;
-  logic                                         full_r;
-  logic                                         clearing_r;
-  logic        [   BUCKET_W-1:0]                clear_bucket_r;
-  logic                                         clear_start;
-  logic                                         table_flush;
-  logic        [       SLOT_W:0]                voxels_r;
-  logic        [     SLOT_W-1:0]                start_slot_r;
+  logic                                       running_r;
+  logic                                       failed_r;
+  logic                                       done_r;
+  logic                                       full_r;
+  logic                                       clearing_r;
+  logic       [   BUCKET_W-1:0]               clear_bucket_r;
+  logic                                       clear_start;
+  logic                                       table_flush;
+  logic       [       SLOT_W:0]               voxels_r;
+  logic       [     SLOT_W-1:0]               start_slot_r;
 
   // Serializer
-  point_t      [            1:0]                ser_points_r;
-  logic        [    INDEX_W-1:0]                ser_index_r;
-  logic                                         ser_last_r;
-  logic        [            1:0]                ser_mask_r;
-  logic                                         ser_valid;
-  logic                                         ser_lane;
-  logic        [            1:0]                ser_rest;
-  logic                                         ser_take;
-  point_t                                       ser_point;
-  logic        [      KEY_W-1:0]                ser_key;
-  logic                                         pair_take;
+  point_t     [            1:0]               ser_points_r;
+  logic       [    INDEX_W-1:0]               ser_index_r;
+  logic                                       ser_last_r;
+  logic       [            1:0]               ser_mask_r;
+  logic                                       ser_valid;
+  logic                                       ser_lane;
+  logic       [            1:0]               ser_rest;
+  logic                                       ser_take;
+  point_t                                     ser_point;
+  logic       [      KEY_W-1:0]               ser_key;
+  logic                                       pair_take;
 
   // Issue stage
-  logic                                         k_valid_r;
-  logic        [      KEY_W-1:0]                k_key_r;
-  logic        [    CHOICES-1:0][ BUCKET_W-1:0] k_bucket_r;
-  point_t                                       k_point_r;
-  logic        [    INDEX_W-1:0]                k_index_r;
-  logic                                         k_last_r;
-  logic                                         k_take;
-  logic                                         issue;
-  logic        [    CHOICES-1:0]                table_room;
-  logic                                         out_room;
+  logic                                       k_valid_r;
+  logic       [      KEY_W-1:0]               k_key_r;
+  logic       [    CHOICES-1:0][BUCKET_W-1:0] k_bucket_r;
+  point_t                                     k_point_r;
+  logic       [    INDEX_W-1:0]               k_index_r;
+  logic                                       k_last_r;
+  logic                                       k_take;
+  logic                                       issue;
+  logic       [    CHOICES-1:0]               table_room;
+  logic                                       out_room;
 
   // Read stage
-  logic                                         d_valid_r;
-  logic        [      KEY_W-1:0]                d_key_r;
-  point_t                                       d_point_r;
-  logic        [    INDEX_W-1:0]                d_index_r;
-  logic                                         d_last_r;
-  logic        [      STASH-1:0]                stash_hit;
-  logic        [     SLOT_W-1:0]                stash_hit_slot;
+  logic                                       d_valid_r;
+  logic       [      KEY_W-1:0]               d_key_r;
+  point_t                                     d_point_r;
+  logic       [    INDEX_W-1:0]               d_index_r;
+  logic                                       d_last_r;
+  logic       [      STASH-1:0]               stash_hit;
+  logic       [     SLOT_W-1:0]               stash_hit_slot;
 
   // Decision stage
-  logic                                         e_valid_r;
-  logic        [      KEY_W-1:0]                e_key_r;
-  point_t                                       e_point_r;
-  logic        [    INDEX_W-1:0]                e_index_r;
-  logic                                         e_last_r;
-  logic                                         e_is_start_r;
-  logic                                         e_stash_hit_r;
-  logic        [     SLOT_W-1:0]                e_stash_slot_r;
-  logic                                         e_active;
-  bucket_t     [    CHOICES-1:0]                row;
-  logic        [    CHOICES-1:0][WAY_CNT_W-1:0] way_count;
-  logic                                         table_hit;
-  logic        [     SLOT_W-1:0]                table_slot;
-  logic                                         prev_hit;
-  logic                                         found;
-  logic        [     SLOT_W-1:0]                found_slot;
-  logic                                         both_full;
-  logic                                         no_room;
-  logic                                         new_voxel;
-  logic        [    CHOICES-1:0]                insert;
-  logic                                         stash_insert;
-  bucket_t     [    CHOICES-1:0]                insert_row;
-  hash_entry_t                                  new_entry;
-  logic        [     SLOT_W-1:0]                slot;
+  logic                                       e_valid_r;
+  logic       [      KEY_W-1:0]               e_key_r;
+  point_t                                     e_point_r;
+  logic       [    INDEX_W-1:0]               e_index_r;
+  logic                                       e_last_r;
+  logic                                       e_is_start_r;
+  logic                                       e_stash_hit_r;
+  logic       [     SLOT_W-1:0]               e_stash_slot_r;
+  logic                                       e_active;
+  logic       [    CHOICES-1:0]               bucket_hit;
+  logic       [    CHOICES-1:0][  SLOT_W-1:0] bucket_slot;
+  logic       [    CHOICES-1:0][     WAY_W:0] way_count;
+  logic                                       table_hit;
+  logic       [     SLOT_W-1:0]               table_slot;
+  logic                                       prev_hit;
+  logic                                       found;
+  logic       [     SLOT_W-1:0]               found_slot;
+  logic                                       both_full;
+  logic                                       no_room;
+  logic                                       new_voxel;
+  logic       [    CHOICES-1:0]               insert;
+  logic                                       stash_insert;
+  logic       [     SLOT_W-1:0]               slot;
 
   // Last new key, for a stash insert the read stage did not see
-  logic                                         prev_stash_r;
-  logic        [      KEY_W-1:0]                prev_key_r;
-  logic        [     SLOT_W-1:0]                prev_slot_r;
+  logic                                       prev_stash_r;
+  logic       [      KEY_W-1:0]               prev_key_r;
+  logic       [     SLOT_W-1:0]               prev_slot_r;
 
   // Stash
-  logic        [      STASH-1:0]                stash_valid_r;
-  logic        [      STASH-1:0][    KEY_W-1:0] stash_key_r;
-  logic        [      STASH-1:0][   SLOT_W-1:0] stash_slot_r;
-  logic        [STASH_CNT_W-1:0]                stash_count_r;
+  logic       [      STASH-1:0]               stash_valid_r;
+  logic       [      STASH-1:0][   KEY_W-1:0] stash_key_r;
+  logic       [      STASH-1:0][  SLOT_W-1:0] stash_slot_r;
+  logic       [STASH_CNT_W-1:0]               stash_count_r;
 
   // Output queue
-  logic                                         out_push;
-  vox_point_t                                   out_data;
-  logic                                         out_valid;
-  logic                                         out_pop;
-  logic        [  OUT_CNT_W-1:0]                out_count;
-  logic                                         out_ready;
+  logic                                       out_push;
+  vox_point_t                                 out_data;
+  logic                                       out_valid;
+  logic                                       out_pop;
+  logic       [  OUT_CNT_W-1:0]               out_count;
+  logic                                       out_ready;
 
   // Run the pass from start to its last point, failure or stop
   always_ff @(posedge i_clk) begin
@@ -266,9 +263,12 @@ module ty_fps_vox
         .i_issue       (issue),
         .i_bucket      (k_bucket_r[t]),
         .o_room        (table_room[t]),
-        .o_row         (row[t]),
+        .i_key         (e_key_r),
+        .o_hit         (bucket_hit[t]),
+        .o_hit_slot    (bucket_slot[t]),
+        .o_count       (way_count[t]),
         .i_insert      (insert[t]),
-        .i_insert_row  (insert_row[t])
+        .i_insert_slot (voxels_r[SLOT_W-1:0])
     );
   end
 
@@ -314,26 +314,14 @@ module ty_fps_vox
   // Decide: found in a bucket, the stash or the last insert, else place the new key
   assign e_active = e_valid_r && !failed_r && !i_stop;
 
-  always_comb begin
-    table_hit  = 1'b0;
-    table_slot = '0;
-    for (int t = 0; t < CHOICES; t++) begin
-      way_count[t] = '0;
-      for (int w = 0; w < WAYS; w++) begin
-        way_count[t] = way_count[t] + WAY_CNT_W'(row[t][w].valid);
-        if (row[t][w].valid && (row[t][w].key == e_key_r)) begin
-          table_hit  = 1'b1;
-          table_slot = table_slot | row[t][w].slot;
-        end
-      end
-    end
-  end
+  assign table_hit = |bucket_hit;
+  assign table_slot = bucket_hit[0] ? bucket_slot[0] : bucket_slot[1];
 
   assign prev_hit = prev_stash_r && (prev_key_r == e_key_r);
   assign found = table_hit || e_stash_hit_r || prev_hit;
   assign found_slot = table_hit ? table_slot : e_stash_hit_r ? e_stash_slot_r : prev_slot_r;
 
-  assign both_full = (way_count[0] == WAY_CNT_W'(WAYS)) && (way_count[1] == WAY_CNT_W'(WAYS));
+  assign both_full = (way_count[0] == (WAY_W + 1)'(WAYS)) && (way_count[1] == (WAY_W + 1)'(WAYS));
   assign no_room   = !found && ((voxels_r == SLOT_LIMIT) ||
                                 (both_full && (stash_count_r == STASH_CNT_W'(STASH))));
   assign new_voxel = e_active && !found && !no_room;
@@ -341,20 +329,6 @@ module ty_fps_vox
   assign insert[0] = new_voxel && !both_full && (way_count[0] <= way_count[1]);
   assign insert[1] = new_voxel && !both_full && (way_count[0] > way_count[1]);
   assign stash_insert = new_voxel && both_full;
-
-  assign new_entry.valid = 1'b1;
-  assign new_entry.key = e_key_r;
-  assign new_entry.slot = voxels_r[SLOT_W-1:0];
-
-  // Fill the first free way, since ways fill in order
-  always_comb begin
-    for (int t = 0; t < CHOICES; t++) begin
-      insert_row[t] = row[t];
-      for (int w = 0; w < WAYS; w++) begin
-        if (way_count[t] == WAY_CNT_W'(w)) insert_row[t][w] = new_entry;
-      end
-    end
-  end
 
   assign slot = found ? found_slot : voxels_r[SLOT_W-1:0];
 
@@ -431,15 +405,6 @@ module ty_fps_vox
   assign out_pop    = o_pt_valid && i_pt_ready;
 
 `ifndef SYNTHESIS
-  function automatic logic ways_in_order(input bucket_t bucket);
-    logic ordered;
-    ordered = 1'b1;
-    for (int w = 1; w < WAYS; w++) begin
-      if (bucket[w].valid && !bucket[w-1].valid) ordered = 1'b0;
-    end
-    return ordered;
-  endfunction
-
   a_pair_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pair_valid && !o_pair_ready |=> i_pair_valid && $stable(
@@ -465,12 +430,6 @@ module ty_fps_vox
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_count_r <= STASH_CNT_W'(STASH));
   a_one_stash_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stash_hit));
-  a_ways_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_active |-> ways_in_order(
-      row[0]
-  ) && ways_in_order(
-      row[1]
-  ));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
   a_full_pulse :
