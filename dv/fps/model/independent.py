@@ -115,3 +115,50 @@ def fpsample_indices(points, start, count):
     cloud = np.asarray(points, dtype=np.float32).reshape(-1, 3)
     return np.asarray(fpsample.fps_sampling(cloud, int(count), start_idx=int(start)),
                       dtype=np.int64)
+
+
+# Hash placement, bit by bit
+
+MASK64 = (1 << 64) - 1
+
+
+def _mixed(seed):
+    value = (seed + 0x9E3779B97F4A7C15) & MASK64
+    for shift, factor in ((30, 0xBF58476D1CE4E5B9), (27, 0x94D049BB133111EB)):
+        value = ((value ^ (value >> shift)) * factor) & MASK64
+    return value ^ (value >> 31)
+
+
+def table_overflow(points, edge, capacity=16384, ways=4, stash=16):
+    """(index of the first point that finds no room or -1, voxels placed, stash fill).
+
+    A plain dictionary of bucket fills, one bit of the key at a time.
+    """
+    rows = [[_mixed(64 * table + bit) % 4096 for bit in range(48)] for table in (0, 1)]
+    fills = [{}, {}]
+    known = set()
+    in_stash = 0
+    for index, point in enumerate(np.asarray(points).tolist()):
+        cell = tuple(int(c) // 2 ** int(edge) for c in point)
+        if cell in known:
+            continue
+        word = sum((c % 65536) << (16 * axis) for axis, c in enumerate(cell))
+        homes = []
+        for table in (0, 1):
+            bucket = 0
+            for bit in range(48):
+                if word >> bit & 1:
+                    bucket ^= rows[table][bit]
+            homes.append(bucket)
+        counts = [fills[table].get(homes[table], 0) for table in (0, 1)]
+        if len(known) == capacity:
+            return index, len(known), in_stash
+        if min(counts) < ways:
+            table = 0 if counts[0] <= counts[1] else 1
+            fills[table][homes[table]] = counts[table] + 1
+        elif in_stash < stash:
+            in_stash += 1
+        else:
+            return index, len(known), in_stash
+        known.add(cell)
+    return -1, len(known), in_stash

@@ -455,6 +455,21 @@ class IndependentTests(Group):
             voxels = self.compare_grouping(points, edge, f"uniform E = {edge}")
             say(f"uniform points, E = {edge}: {voxels} voxels agree")
 
+    def test_table_overflow(self):
+        rng = np.random.default_rng(61)
+        cases = [scenes.bucket_overflow(rng), scenes.one_voxel_too_many(rng), scenes.capacity(rng)]
+        frame = scenes.frame(rng, points=60000)
+        cases.append(scenes.Scene("frame_e4", frame, job_for(frame, fm.VOXEL, edge=4)))
+        for scene in cases:
+            start = time.time()
+            result = fm.run_job(scene.points, scene.job)
+            index, placed, stash = independent.table_overflow(scene.points, scene.job.edge)
+            self.assertEqual(result.full_index, index, scene.name)
+            self.assertEqual(result.voxels, placed, scene.name)
+            self.assertEqual(result.placement.stash, stash, scene.name)
+            say(f"{scene.name}: VOXEL_FULL at {index}, {placed} voxels, stash {stash} agree "
+                f"({time.time() - start:.1f} s)")
+
     def test_fpsample_start_index(self):
         rng = np.random.default_rng(41)
         points = scenes.small_scene(rng, 300)
