@@ -88,6 +88,15 @@ module ty_fps_accum
     return {~coord[COORD_W-1], coord[COORD_W-2:0]};
   endfunction
 
+  // The mode is static during a job, so a flop copy takes its fan-out off the job register's path
+  logic mean_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mean_r <= 1'b0;
+    else mean_r <= i_mean;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Voxel pass: A reads the point's row, B catches the row, C adds the point and D writes the
   // row back. W1 and W2 keep the last two rows written.
   logic                     a_valid_r;
@@ -232,7 +241,7 @@ module ty_fps_accum
     c_first_new       = c_first_old;
     c_first_new.count = c_first_old.count + 1'b1;
 
-    c_new = i_mean ? ENTRY_W'(c_sum_new) : ENTRY_W'(c_first_new);
+    c_new = mean_r ? ENTRY_W'(c_sum_new) : ENTRY_W'(c_first_new);
     c_row_new = c_upper_r ? {c_new, c_base[ENTRY_W-1:0]} : {c_base[STORE_WORD_W-1:ENTRY_W], c_new};
   end
 
@@ -362,7 +371,7 @@ module ty_fps_accum
 
   // FIRST mode divides the first point by one: (2 S + 1) / 2 with S the offset coordinate
   always_comb begin
-    if (i_mean) begin
+    if (mean_r) begin
       ent_sum           = {ent_entry_r.sum_z, ent_entry_r.sum_y, ent_entry_r.sum_x};
       ent_count = ent_entry_r.count;
     end else begin
