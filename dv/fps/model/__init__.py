@@ -38,7 +38,9 @@ fps_model (import as fm) gives every record and result register of a job:
 independent shares no code with the model: ``group(points, edge)`` (NumPy
 unique), ``fps_float64(points, start, count)``, ``fpsample_applies(points,
 start, count)`` and ``fpsample_indices(points, start, count)``
-(fpsample.fps_sampling with start_idx).
+(fpsample.fps_sampling with start_idx), and ``table_overflow(points,
+edge)``, a bit-by-bit hash placement giving the VOXEL_FULL point, the voxels
+placed and the stash fill.
 
 scenes gives ``Scene(name, points, job)`` objects: ``frame(rng, points)``,
 ``small_scene``, the directed scenes (``directed(rng)`` lists them) and
