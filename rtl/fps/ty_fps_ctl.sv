@@ -197,9 +197,10 @@ module ty_fps_ctl
       default: state_nxt = ST_IDLE;
     endcase
 
-    // Errors and ABORT take every running phase to the drain
+    // Errors and ABORT take every running phase to the drain. ABORT in the cycle the job ends
+    // as done does nothing.
     if ((state_r != ST_IDLE) && (state_r != ST_CHECK) && (state_r != ST_DRAIN) &&
-        (any_error || abort_now)) begin
+        (any_error || (abort_now && !end_now))) begin
       end_now   = 1'b0;
       state_nxt = ST_DRAIN;
     end
@@ -260,7 +261,7 @@ module ty_fps_ctl
       end
     end else if (state_r != ST_CHECK) begin
       if ((error_r == ERR_NONE) && any_error) error_r <= cycle_error;
-      if (abort_now) aborted_r <= 1'b1;
+      if (abort_now && (state_nxt == ST_DRAIN)) aborted_r <= 1'b1;
     end
   end
 

@@ -235,7 +235,9 @@ module ty_fps_rd
   end
 
   assign out_last = (out_beat_r == last_beat_r);
-  assign o_pair_valid = land_valid && !drop_r && !i_stop && i_rst_n;
+  // The head stays valid through the first cycle of a stop or drop, when the consumer takes it
+  // with ready high, and the flush empties the buffer at its end
+  assign o_pair_valid = land_valid && i_rst_n;
   assign land_pop = o_pair_valid && i_pair_ready;
 
   always_comb begin

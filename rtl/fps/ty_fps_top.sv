@@ -223,7 +223,8 @@ module ty_fps_top
   );
 
   // Counter events
-  assign cnt_evt.points    = (pair_valid && pair_ready) ? 2'(pair.valid[0]) + 2'(pair.valid[1]) : 2'd0;
+  assign cnt_evt.points    = (pair_valid && pair_ready && !stop) ?
+                             2'(pair.valid[0]) + 2'(pair.valid[1]) : 2'd0;
   assign cnt_evt.vox_stall = vox_stall;
   assign cnt_evt.acc_stall = acc_stall;
   assign cnt_evt.rd_beat   = rd_beat;
