@@ -141,6 +141,35 @@ entry (``fps_entry_t``: point, 34-bit distance, taken flag) or during the
 voxel pass the accumulation entry (``acc_entry_t``: 20-bit count and three
 36-bit sums, or in ``FIRST`` mode the count and the first point).
 
+Accumulation and finish pass
+----------------------------
+
+``ty_fps_accum`` runs each point through four stages. Stage A issues the
+read of the point's store row, stage B sees the read data, stage C adds the
+point to its half of the row, and stage D writes the whole row back. A point
+whose row (its own slot or the row partner) is in stage B, C or D when it
+reaches A does not read, and stage C takes the row from the newest of D and
+the last two rows written. A read in A that falls in the bank that D writes
+in the same cycle holds the point in A for that cycle and raises ``acc_stall``,
+so a run of one voxel or of a row pair never stalls. A point that opened its
+voxel starts its half from zero, and its index is written to the first-index
+array by slot.
+
+In ``FIRST`` mode an accumulation entry holds the count in bits 127:108, as
+in ``acc_entry_t``, and the first point in bits 47:0. The finish pass treats
+it as a mean of one point with the sum x + 32,768, so both modes share the
+dividers.
+
+The finish pass reads slot v from the store and the first-index array in one
+cycle, forms 2 S + c and 2 c, and divides the three axes by one 16-stage
+restoring divider with a shared divisor, one quotient bit a stage. Records and
+appends leave through two four-entry FIFOs, and the pass moves only while
+both have room, so neither ready reaches the read port. A slot is appended
+at least 19 cycles after its read, so every row that an append completes has
+been read before. With both readies high the pass takes V + 22 cycles from
+``finish_start`` to ``finish_done`` in the accumulation testbench
+(make test-fps-unit).
+
 Changes from the architecture
 -----------------------------
 
