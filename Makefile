@@ -97,6 +97,16 @@ elab-fps:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -f $(FPS_F)
 
+# Unit testbenches of Tychy-FPS
+FPS_UNIT_RUNNERS := dv/fps/unit/accum/run_accum.py dv/fps/unit/ctl/run_ctl.py \
+  dv/fps/unit/lanes/run_lanes.py dv/fps/unit/vox/run_vox.py
+
+test-fps-unit:
+	@test -n "$(FPS_UNIT_RUNNERS)" || { echo "test-fps-unit: no unit runners listed"; exit 1; }
+	@status=0; for runner in $(FPS_UNIT_RUNNERS); do \
+	  echo "unit: $$runner"; python3 $$runner -j $(JOBS) || status=1; \
+	done; exit $$status
+
 # Formal proofs and the simulation of their harnesses
 formal:
 	python3 dv/formal/run_formal.py -j $(JOBS)
