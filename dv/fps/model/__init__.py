@@ -23,6 +23,10 @@ fps_model (import as fm) gives every record and result register of a job:
   ``voxel_counts``, ``voxel_first``, ``voxel_keys``, ``representatives``,
   ``placement``, ``entries``, ``sample_indices`` and ``sample_distances``
   (exact, the first one 2^34 - 1).
+* ``fm.stop_job(points, job, error, aborted)`` gives the same for a job
+  that the testbench ends with a bus error (READ_ERROR, WRITE_ERROR) or
+  ABORT: zero results, STATUS with ERROR and ABORTED, ``irq_status`` with
+  ERROR for any error code, and counter bounds only.
 * Memory images are dicts {16-byte aligned address: 16 bytes}.
   ``fm.lay_points(memory, points, job, rng)`` writes the input with random
   filler, ``fm.read_points(memory, job)`` reads it back,

@@ -469,14 +469,15 @@ class FpsResult:
     registers: dict = field(default_factory=dict)
     status_error: int = ERR_NONE
     irq_status: int = 0
+    aborted: bool = False
 
     @property
     def done(self):
-        return self.error == ERR_NONE
+        return self.error == ERR_NONE and not self.aborted
 
     def status(self):
         """STATUS after the job, with CLEARING (bit 1) left out: see status_mask()."""
-        return self.status_error << STATUS_ERROR_SHIFT
+        return (self.status_error << STATUS_ERROR_SHIFT) | (STATUS_ABORTED if self.aborted else 0)
 
     @staticmethod
     def status_mask():
@@ -591,8 +592,36 @@ def run_job(points, job):
     return _finish(result)
 
 
+def stop_job(points, job, error=ERR_NONE, aborted=False):
+    """Expected state after a job that the testbench ends with a bus error or ABORT.
+
+    error is READ_ERROR, WRITE_ERROR or NONE. The result registers stay zero,
+    STATUS holds the error and ABORTED, IRQ_STATUS.ERROR is set for any error
+    (with or without ABORTED) and no bit for an abort alone. Counters get
+    bounds only. The records are those of the finished job, for
+    check_memory(..., complete=False).
+    """
+    result = run_job(points, job)
+    if result.error != ERR_NONE:
+        return result
+    held = job.held()
+    records = result.counters["CNT_WR_BEATS"]
+    result.error = error
+    result.counters = {name: None for name in EXACT_COUNTERS}
+    result.counter_bounds = {
+        "CNT_POINTS": (0, held.count),
+        "CNT_RD_BEATS": (0, read_beats(held.count, held.stride)),
+        "CNT_WR_BEATS": (0, records),
+    }
+    result.aborted = aborted
+    result.status_error = error
+    result.irq_status = IRQ_ERROR if error else 0
+    result.registers = {REG_RES_VOXELS: 0, REG_RES_SAMPLES: 0, REG_RES_FLAGS: 0}
+    return result
+
+
 def _early_counters(result, held, full_index):
-    # The reader may have fetched past the failing point before the drain, so give bounds
+    # The failing point was delivered, and the reader may have run past it before the drain
     result.counters = {"CNT_POINTS": None, "CNT_RD_BEATS": None, "CNT_WR_BEATS": 0}
     result.counter_bounds = {
         "CNT_POINTS": (full_index + 1, held.count),

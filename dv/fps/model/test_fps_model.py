@@ -409,6 +409,26 @@ class MemoryTests(Group):
         self.assertEqual(checks[fm.COUNTER_OFFSETS["CNT_WR_BEATS"]], 0)
         say("register checks: STATUS, results and the exact counters")
 
+    def test_stopped_jobs(self):
+        points = points_of([[0, 0, 0], [50, 0, 0], [0, 70, 0]])
+        job = job_for(points, fm.VOXEL_SAMPLE, edge=3, samples=3)
+        both = fm.stop_job(points, job, fm.ERR_WRITE, aborted=True)
+        self.assertEqual(both.status(), (fm.ERR_WRITE << 8) | fm.STATUS_ABORTED)
+        self.assertEqual(both.irq_status, fm.IRQ_ERROR)
+        self.assertEqual(both.counter_bounds["CNT_WR_BEATS"], (0, 6))
+        self.assertFalse(both.done)
+        alone = fm.stop_job(points, job, aborted=True)
+        self.assertEqual(alone.status(), fm.STATUS_ABORTED)
+        self.assertEqual(alone.irq_status, 0)
+        self.assertEqual(alone.registers[fm.REG_RES_VOXELS], 0)
+        before = {}
+        after = {job.vox_addr + 16: bytes(alone.vox_records[1])}
+        self.assertEqual(fm.check_memory(before, after, alone), [])
+        read = fm.stop_job(points, job, fm.ERR_READ)
+        self.assertEqual(read.status(), fm.ERR_READ << 8)
+        self.assertEqual(read.irq_status, fm.IRQ_ERROR)
+        say("ABORT and bus errors: ERROR interrupt for any code, ABORTED beside it")
+
     def test_range_guard(self):
         points = points_of([[0, 0, 32768]])
         with self.assertRaises(ValueError):
