@@ -240,7 +240,7 @@ class Placement:
 
 
 def place(voxel_keys):
-    """Insert new keys in order; stops at the first key that finds no room.
+    """Insert new keys in order, stopping at the first key that finds no room.
 
     Returns the table (0, 1 or 2 for the stash) and bucket of every key placed,
     the fill of every bucket and of the stash, and whether a key found no room.
@@ -380,7 +380,7 @@ def sample(entries, first, count):
         dz = z - z[newest]
         np.minimum(distance, dx * dx + dy * dy + dz * dz, out=distance)
 
-        # Pick the largest untaken distance; argmax keeps the lowest index
+        # Pick the largest untaken distance, where argmax keeps the lowest index
         offered = np.where(taken, -1, distance)
         newest = int(np.argmax(offered))
         indices[j] = newest

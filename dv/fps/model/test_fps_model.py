@@ -210,7 +210,7 @@ class VoxelTests(Group):
             [100, -100, 40], [101, -101, 41], [101, -99, 43], [100, -100, 40],
         ])
         result = fm.run_job(points, job_for(points, fm.VOXEL, edge=3, mean=1))
-        # 1.5 up to 2, 2.5 to 3, -2.5 to -2; -22/3, -23/3 and 2/3; 402/4 = 100.5, -400/4, 164/4
+        # Means 1.5, 2.5, -2.5, then -22/3, -23/3, 2/3, then 100.5, -100, 41
         self.assertEqual(result.representatives.tolist(),
                          [[2, 3, -2], [-7, -8, 1], [101, -100, 41]])
         self.assertEqual(result.voxel_counts.tolist(), [2, 3, 4])
@@ -257,7 +257,7 @@ class SampleTests(Group):
     def test_farthest_and_update(self):
         points = points_of([[0, 0, 0], [3, 4, 0], [-6, 0, 0], [1, 1, 1]])
         result = fm.run_job(points, job_for(points, fm.SAMPLE, start_index=3, samples=4))
-        # From 3: d = 3, 14, 51; take 2. Then d0 = min(3, 36) = 3, d1 = min(14, 97) = 14
+        # From 3 the distances are 3, 14 and 51, so 2 is next, and 97 from 2 leaves 14 for 1
         self.assertEqual(result.sample_indices.tolist(), [3, 2, 1, 0])
         self.assertEqual(result.sample_distances.tolist(), [fm.DIST_START, 51, 14, 3])
         say("distances keep their minimum over the samples")
@@ -281,7 +281,7 @@ class SampleTests(Group):
             self.assertEqual(int(result.sample_distances[1]), exact)
             self.assertEqual(int(fm.unpack_sample_records(result.smp_records)["distance"][1]),
                              saturated)
-        # 65,535^2 + 363^2 passes 2^32 - 1 by 699; 362^2 stays below
+        # Check 65,535^2 + 363^2, which passes 2^32 - 1 by 699, and 362^2, which stays below
         near = points_of([[-32768, 0, 0], [32767, 363, 0]])
         result = fm.run_job(near, job_for(near, fm.SAMPLE, samples=2))
         self.assertEqual(int(result.sample_distances[1]), 4294967994)
