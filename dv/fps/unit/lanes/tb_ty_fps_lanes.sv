@@ -40,6 +40,7 @@ module tb_ty_fps_lanes;
   logic [STORE_ROW_W-1:0] acc_wr_row = '0;
   logic [STORE_WORD_W-1:0] acc_wdata = '0;
   bit acc_manual = 1'b0;
+  int spare_row = STORE_ROWS;
   logic app_valid = 1'b0;
   logic app_ready;
   append_t app = '0;
@@ -269,6 +270,10 @@ module tb_ty_fps_lanes;
       acc_rd_en   = rst_n && chance(rng_acc, acc_pct);
       acc_rd_bank = STORE_BANK_W'(rand_range(rng_acc, 0, STORE_BANKS - 1));
       acc_rd_row  = STORE_ROW_W'(rand_range(rng_acc, 0, STORE_ROWS - 1));
+      acc_wr_en   = rst_n && spare_row < STORE_ROWS && chance(rng_acc, acc_pct);
+      acc_wr_bank = acc_rd_bank + STORE_BANK_W'(rand_range(rng_acc, 1, STORE_BANKS - 1));
+      acc_wr_row  = STORE_ROW_W'(rand_range(rng_acc, spare_row, STORE_ROWS - 1));
+      acc_wdata   = {STORE_WORD_W / 64{rand64(rng_acc)}};
     end
   end
 
@@ -280,6 +285,8 @@ module tb_ty_fps_lanes;
     rows = (entries + 2 * LANES - 1) / (2 * LANES);
     bad = 0;
     acc_manual = 1'b1;
+    acc_rd_en = 1'b0;
+    acc_wr_en = 1'b0;
     repeat (3) @(negedge clk);
     for (int r = 0; r < rows; r++) begin
       for (int b = 0; b < STORE_BANKS; b++) begin
@@ -315,6 +322,8 @@ module tb_ty_fps_lanes;
     int bad;
     bad = 0;
     acc_manual = 1'b1;
+    acc_rd_en = 1'b0;
+    acc_wr_en = 1'b0;
     @(negedge clk);
     for (int k = 0; k < words; k++) begin
       int key;
@@ -419,12 +428,15 @@ module tb_ty_fps_lanes;
   task automatic job(string name, scene_e scene, int entries, int count, int first, int ready,
                      bit measure);
     longint unsigned started;
+    string note;
     longint unsigned cycles;
     int limit;
     make_cloud(scene, entries);
     capture_index = SLOT_W'(first);
     acc_pct = 30;
+    spare_row = (entries + 2 * LANES - 1) / (2 * LANES);
     load(entries);
+    spare_row = STORE_ROWS;
     if (entries <= 3000) check_layout(entries);
     reference(entries, count, first);
     ready_pct = ready;
@@ -449,9 +461,9 @@ module tb_ty_fps_lanes;
     if (done_pulses != 1) fail($sformatf("%s: %0d done pulses", name, done_pulses));
     if (!smp_idle) fail($sformatf("%s: not idle after done", name));
     limit = ((entries + LANES - 1) / LANES + SAMPLE_OVERHEAD) * count;
+    note  = (ready == 100) ? "" : " (backpressure)";
     $display("%s: C=%0d T=%0d first=%0d, %0d cycles, %.1f a sample against %0d%s", name, entries,
-             count, first, cycles, real'(cycles) / count, limit / count,
-             (ready == 100) ? "" : " (backpressure)");
+             count, first, cycles, real'(cycles) / count, limit / count, note);
     if (measure && cycles > limit)
       fail($sformatf("%s: %0d cycles over the limit of %0d", name, cycles, limit));
     jobs++;
@@ -481,7 +493,8 @@ module tb_ty_fps_lanes;
     expect_quiet = 1'b1;
     repeat (40) @(negedge clk);
     expect_quiet = 1'b0;
-    $display("%s after %0d cycles: quiet", use_reset ? "reset" : "stop", wait_cycles);
+    if (use_reset) $display("reset after %0d cycles: quiet", wait_cycles);
+    else $display("stop after %0d cycles: quiet", wait_cycles);
   endtask
 
   task automatic reset_pulse();
