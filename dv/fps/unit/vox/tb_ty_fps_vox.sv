@@ -141,14 +141,16 @@ module tb_ty_fps_vox;
     exp_stash  = stash_used;
   endfunction
 
-  // Keys with the same buckets as zero, by Gaussian elimination over GF(2)
-  function automatic void null_space(int choices, ref logic [KEY_W-1:0] basis[$],
+  // Keys with the same buckets as zero in the tables set in table_mask, by Gaussian elimination
+  // over GF(2), since the hash is linear
+  function automatic void null_space(int table_mask, ref logic [KEY_W-1:0] basis[$],
                                      input int bucket_bits = 12);
     logic [KEY_W-1:0] rows[$];
     int pivots[$];
     int r = 0;
     basis.delete();
-    for (int t = 0; t < choices; t++) begin
+    for (int t = 0; t < 2; t++) begin
+      if (!table_mask[t]) continue;
       for (int j = 0; j < bucket_bits; j++) begin
         logic [KEY_W-1:0] mask;
         for (int i = 0; i < KEY_W; i++) mask[i] = hash_rows[t][i][j];
@@ -297,7 +299,8 @@ module tb_ty_fps_vox;
   // Run one pass against the reference. A pass ends by done, full, stop after stop_after points
   // or a reset after stop_after points.
   task automatic run_pass(string name, int edge_bits, int ready, int gap_pct, bit stride16,
-                          int stop_after = -1, bit reset_instead = 1'b0, int measure = 0);
+                          int stop_after = -1, bit reset_instead = 1'b0, int measure = 0,
+                          bit stop_in_clear = 1'b0);
     int n = pass_pts.size();
     int s = $urandom_range(n - 1);
     longint limit;
@@ -394,6 +397,14 @@ module tb_ty_fps_vox;
         end
       end else begin
         $display("pass %s: done, %0d voxels, %0d stall cycles", name, voxels, stall_cycles);
+      end
+      if (stop_in_clear) begin
+        // A stop with no pass running must leave the clear alone
+        repeat ($urandom_range(3000)) @(negedge clk);
+        stop <= 1'b1;
+        @(negedge clk);
+        stop <= 1'b0;
+        if (!clearing) fail("clear ended early after a stop");
       end
     end else if (stop_after >= 0) begin
       disable fork;
@@ -501,7 +512,7 @@ module tb_ty_fps_vox;
     logic [KEY_W-1:0] base = KEY_W'({$urandom(), $urandom()});
     logic [KEY_W-1:0] keys[$];
     bit seen[logic [KEY_W-1:0]];
-    null_space(choices, basis);
+    null_space((choices == 2) ? 3 : 1, basis);
     while (keys.size() < colliding) begin
       logic [KEY_W-1:0] key = base;
       foreach (basis[k]) if ($urandom_range(1)) key ^= basis[k];
@@ -526,20 +537,56 @@ module tb_ty_fps_vox;
     repeat (others) pass_pts.push_back(key_point(KEY_W'({$urandom(), $urandom()})));
   endfunction
 
-  // New keys whose buckets all sit in one bank of each table, so reads and writes meet
-  function automatic void scene_one_bank(int n, int repeat_pct);
+  // Keys whose buckets share their low bucket bits in each table, so they sit in one bank (4 bits)
+  // or in a few buckets of it (more bits), and reads and writes meet
+  function automatic void scene_one_bank(int n, int repeat_pct, int shared_bits = 4,
+                                         int distinct = 0);
     logic [KEY_W-1:0] basis[$];
     logic [KEY_W-1:0] base = KEY_W'({$urandom(), $urandom()});
     logic [KEY_W-1:0] keys[$];
-    null_space(2, basis, 4);
+    int modulus = 1 << shared_bits;
+    null_space(3, basis, shared_bits);
     pass_pts.delete();
     repeat (n) begin
       logic [KEY_W-1:0] key = base;
       foreach (basis[k]) if ($urandom_range(1)) key ^= basis[k];
-      if ((ref_bucket(key, 0) ^ ref_bucket(base, 0)) % 16 != 0) $fatal(1, "key left bank 0");
-      if (keys.size() > 0 && $urandom_range(99) < repeat_pct) key = keys[$urandom_range(keys.size() - 1)];
-      keys.push_back(key);
+      if ((ref_bucket(key, 0) ^ ref_bucket(base, 0)) % modulus != 0 ||
+          (ref_bucket(key, 1) ^ ref_bucket(base, 1)) % modulus != 0) begin
+        $fatal(1, "key left its bank");
+      end
+      if (keys.size() > 0 && ($urandom_range(99) < repeat_pct ||
+                              (distinct > 0 && keys.size() >= distinct))) begin
+        key = keys[$urandom_range(keys.size() - 1)];
+      end else begin
+        keys.push_back(key);
+      end
       pass_pts.push_back(key_point(key));
+    end
+  endfunction
+
+  // Groups that make consecutive new keys pick one bucket of table 0: four keys fill bucket Y of
+  // table 1 and bucket W of table 0 to two each, then keys of buckets (X, Y) all go to X
+  function automatic void scene_merge(int groups);
+    logic [KEY_W-1:0] both[$];
+    logic [KEY_W-1:0] second[$];
+    null_space(3, both);
+    null_space(2, second);
+    pass_pts.delete();
+    repeat (groups) begin
+      logic [KEY_W-1:0] a = KEY_W'({$urandom(), $urandom()});
+      logic [KEY_W-1:0] b = a;
+      logic [KEY_W-1:0] keys[$];
+      foreach (second[k]) if ($urandom_range(1)) b ^= second[k];
+      if (ref_bucket(b, 1) != ref_bucket(a, 1)) $fatal(1, "merge group left bucket Y");
+      if (ref_bucket(b, 0) == ref_bucket(a, 0)) continue;
+      for (int i = 0; i < 8; i++) begin
+        logic [KEY_W-1:0] key = (i < 4) ? b : a;
+        foreach (both[k]) if ($urandom_range(1)) key ^= both[k];
+        if (key inside {keys}) continue;
+        keys.push_back(key);
+        pass_pts.push_back(key_point(key));
+      end
+      repeat (4) pass_pts.push_back(key_point(keys[$urandom_range(keys.size() - 1)]));
     end
   endfunction
 
@@ -597,6 +644,10 @@ module tb_ty_fps_vox;
     run_pass("random_new_keys", 0, 100, 0, 1'b0);
     scene_one_bank(1500, 10);
     run_pass("one_bank", 0, 100, 0, 1'b1, .measure(1));
+    scene_one_bank(400, 40, 10, 44);
+    run_pass("few_buckets", 0, 100, 0, 1'b1, .measure(1));
+    scene_merge(60);
+    run_pass("merge", 0, 100, 0, 1'b0);
     scene_same_key();
     run_pass("same_key", 0, 80, 0, 1'b0);
     scene_collide(1, 12, 40);
@@ -612,7 +663,9 @@ module tb_ty_fps_vox;
     scene_random(2000, 2000);
     run_pass("stop", 2, 80, 10, 1'b0, .stop_after(700));
     scene_random(1500, 1000);
-    run_pass("after_stop", 2, 80, 10, 1'b0);
+    run_pass("after_stop", 2, 80, 10, 1'b0, .stop_in_clear(1'b1));
+    scene_scan(1, 1200);
+    run_pass("slow_consumer", 2, 15, 0, 1'b0);
     scene_random(2000, 2000);
     run_pass("reset", 2, 80, 10, 1'b0, .stop_after(900), .reset_instead(1'b1));
     scene_random(1500, 1000);
