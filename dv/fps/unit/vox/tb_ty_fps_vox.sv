@@ -476,6 +476,14 @@ module tb_ty_fps_vox;
     end
   endfunction
 
+  // A raster of new voxels at edge 0, one a point
+  function automatic void scene_raster(int width, int height, int z);
+    pass_pts.delete();
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) pass_pts.push_back(make_point(x - width / 2, y - height / 2, z));
+    end
+  endfunction
+
   function automatic void scene_random(int n, int range);
     pass_pts.delete();
     repeat (n) begin
@@ -636,6 +644,8 @@ module tb_ty_fps_vox;
 
     scene_scan(2, 2400);
     run_pass("scan", 4, 100, 0, 1'b0, .measure(2));
+    scene_raster(128, 128, $urandom_range(1000));
+    run_pass("raster", 0, 100, 0, 1'b0, .measure(2));
     scene_scan(1, 1600);
     run_pass("scan_backpressure", 3, 60, 20, 1'b1);
     scene_random(3000, 60);
