@@ -608,5 +608,74 @@ class IndependentTests(Group):
             say(f"{scene.name}: {result.samples} samples equal to float64 FPS")
 
 
+class RandomTests(Group):
+    def test_small_scenes(self):
+        compared = 0
+        start = time.time()
+        for seed in range(60):
+            rng = np.random.default_rng(1000 + seed)
+            points = scenes.small_scene(rng, int(rng.integers(50, 1500)),
+                                        ("cluster", "boxes", "ground")[seed % 3])
+            if seed % 5 == 0:
+                points = np.repeat(points[:rng.integers(1, 20)], rng.integers(1, 30), axis=0)
+            mode = (fm.SAMPLE, fm.VOXEL_SAMPLE)[seed % 2]
+            edge = int(rng.integers(0, 8))
+            mean = int(rng.integers(0, 2))
+            job = scenes.make_job(points, mode, rng, edge=edge, mean=mean,
+                                  start=int(rng.integers(0, len(points))),
+                                  samples=int(rng.integers(1, len(points) + 1)))
+            result = fm.run_job(points, job)
+            self.assertEqual(result.error, fm.ERR_NONE)
+            entries = points
+            first = job.start_index
+            if mode == fm.VOXEL_SAMPLE:
+                grouping = independent.group(points, edge)
+                self.assertTrue(np.array_equal(grouping.counts, result.voxel_counts))
+                self.assertTrue(np.array_equal(grouping.first, result.voxel_first))
+                entries = grouping.means if mean else grouping.first_points
+                self.assertTrue(np.array_equal(entries, result.representatives))
+                first = int(grouping.inverse[job.start_index])
+            exact = independent.fps_float64(entries, first, result.samples)
+            self.assertEqual(exact.indices.tolist(), result.sample_indices.tolist(), seed)
+            applies, _ = independent.fpsample_applies(entries, first, result.samples)
+            if applies:
+                picks = independent.fpsample_indices(entries, first, result.samples)
+                self.assertEqual(picks.tolist(), result.sample_indices.tolist(), seed)
+                compared += 1
+        say(f"60 random scenes equal to the float64 FPS, {compared} also to fpsample "
+            f"({time.time() - start:.1f} s)")
+        self.assertGreater(compared, 10)
+
+    def test_wide_scenes(self):
+        for seed in range(20):
+            rng = np.random.default_rng(2000 + seed)
+            points = rng.integers(-32768, 32768, size=(int(rng.integers(2, 3000)), 3))
+            job = scenes.make_job(points, fm.SAMPLE, rng, start=int(rng.integers(0, len(points))),
+                                  samples=int(rng.integers(1, min(len(points), 300) + 1)))
+            result = fm.run_job(points, job)
+            exact = independent.fps_float64(points, job.start_index, result.samples,
+                                            top_two=False)
+            self.assertEqual(exact.indices.tolist(), result.sample_indices.tolist())
+            self.assertEqual(exact.distances[1:].astype(np.int64).tolist(),
+                             result.sample_distances[1:].tolist())
+        say("20 full-range scenes: indices and exact distances equal to the float64 FPS")
+
+    def test_collision_mixes(self):
+        for seed in range(40):
+            rng = np.random.default_rng(3000 + seed)
+            parts = [scenes.random_voxels(rng, int(rng.integers(10, 3000)))]
+            for _ in range(int(rng.integers(1, 4))):
+                keys = scenes.colliding_keys(rng, int(rng.integers(2, 14)))
+                parts.append(scenes.key_points(keys))
+            points = np.concatenate([parts[i] for i in rng.permutation(len(parts))])
+            if seed % 2:
+                points = points[rng.permutation(len(points))]
+            result = fm.run_job(points, scenes.make_job(points, fm.VOXEL, rng))
+            expected = independent.table_overflow(points, 0)
+            self.assertEqual((result.full_index, result.voxels, result.placement.stash), expected,
+                             seed)
+        say("40 mixes of random and colliding keys place alike")
+
+
 if __name__ == "__main__":
     unittest.main()
