@@ -150,8 +150,10 @@ point to its half of the row, and stage D writes the whole row back. A point
 whose row (its own slot or the row partner) is in stage B, C or D when it
 reaches A does not read, and stage C takes the row from the newest of D and
 the last two rows written. A read in A that falls in the bank that D writes
-in the same cycle holds the point in A for that cycle and raises ``acc_stall``,
-so a run of one voxel or of a row pair never stalls. A point that opened its
+in the same cycle holds the point in A for that cycle, and ``acc_stall`` is
+high one cycle later for each such cycle. A run of one voxel or of a row pair
+never stalls. A run that moves to another row of the bank just written loses
+up to three cycles. A point that opened its
 voxel starts its half from zero, and its index is written to the first-index
 array by slot.
 
@@ -169,6 +171,67 @@ at least 19 cycles after its read, so every row that an append completes has
 been read before. With both readies high the pass takes V + 22 cycles from
 ``finish_start`` to ``finish_done`` in the accumulation testbench
 (make test-fps-unit).
+
+Point store and distance lanes
+------------------------------
+
+``ty_fps_store`` steers each of its 32 banks to one port a cycle. The wide
+port comes first, then an accumulation read, an accumulation write, and last
+an append or flush write. An append whose upper-half entry falls in a bank
+that the accumulation port uses in that cycle drops ``app_ready``, so you can
+drive both ports in the finish pass and the accumulation port always wins.
+The write word of each bank is formed from the position of the append run
+alone, which keeps the accumulation port's bank decode off the macros' data
+pins. The store captures the point of entry ``capture_index`` as the entry
+is taken, so the lanes can use it from the next cycle.
+
+``ty_fps_lanes`` reads row r of every bank in one cycle and presents the
+lower halves (entries 64r to 64r + 31) to the 32 lanes in the next cycle and
+the upper halves in the cycle after, while the banks still hold the read
+data. Each lane has three stages: the differences to the newest sample, the
+three 17 x 17 squares, and the sum of the squares together with its order
+against the stored distance, taken from one carry chain. The minimum leaves
+the third stage through a 2:1 multiplexer, both to the write-back and to the
+argmax tree. The lower half waits one cycle in a register and the row is
+written back with its upper half, five cycles after its read, which is odd,
+so writes and reads never meet. Only banks whose lower entry lies below C
+are written.
+
+The argmax tree has one level of 34-bit comparisons a stage (five stages)
+and carries each node's distance, lane and point. The lower lane wins a tie
+in the tree, and the running best of the iteration takes a later group only
+on a strictly larger distance, so the lowest index wins. The best entry
+moves to a two-record queue and becomes the newest sample in the same cycle,
+and the next iteration's first read is issued in that cycle. An iteration
+therefore takes 2 ceil(C / 64) + 9 cycles, which is ceil(C / 32) + 9, or
+ceil(C / 32) + 10 when the last row holds no upper-half entry. The lanes
+stall only when both queued records are still waiting for the writer.
+
+.. list-table:: Sampling rate in the lanes testbench (make test-fps-unit), writer always ready
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - C
+     - T
+     - Cycles a sample
+     - Target
+   * - 1,024
+     - 24
+     - 39.4
+     - 48
+   * - 2,080
+     - 12
+     - 69.0
+     - 81
+   * - 16,384
+     - 4
+     - 391.5
+     - 528
+
+The testbench counts cycles from ``smp_start`` to ``smp_done``, so record 0,
+which needs no iteration, lowers the figure for a small T. At T = 4 and
+C = 16,384 it takes 1,566 cycles, three iterations of 521 cycles and three
+more.
 
 Changes from the architecture
 -----------------------------
