@@ -97,6 +97,10 @@ elab-fps:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -f $(FPS_F)
 
+# Model self-tests of Tychy-FPS
+test-fps-model:
+	python3 -m unittest dv.fps.model.test_fps_model
+
 # Unit testbenches of Tychy-FPS
 FPS_UNIT_RUNNERS := dv/fps/unit/accum/run_accum.py dv/fps/unit/ctl/run_ctl.py \
   dv/fps/unit/lanes/run_lanes.py dv/fps/unit/vox/run_vox.py
