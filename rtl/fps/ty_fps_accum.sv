@@ -137,6 +137,7 @@ module ty_fps_accum
   logic                     a_meet;
   logic                     a_go;
   logic                     pt_take;
+  logic                     stall_r;
   word_t                    c_base;
   logic         [ENTRY_W-1:0] c_old;
   acc_entry_t               c_sum_old;
@@ -210,7 +211,14 @@ module ty_fps_accum
   assign a_read     = a_valid_r && !(|a_match);
   assign a_meet     = a_read && d_valid_r && d_key_r.bank == a_key_r.bank;
   assign a_go       = !a_meet;
-  assign o_stall    = a_meet;
+
+  // Report each lost cycle one cycle late, so that no compare reaches the counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) stall_r <= 1'b0;
+    else stall_r <= a_meet;
+  end
+
+  assign o_stall = stall_r;
 
   // Pick the newest copy of the row and the slot's half of it
   always_comb begin

@@ -23,6 +23,7 @@ UNITS = [
     Unit("accum_random", ACCUM_LIST, TOP, 1, ["+test=random"]),
     Unit("accum_random_s2", ACCUM_LIST, TOP, 2, ["+test=random"]),
     Unit("accum_rounding", ACCUM_LIST, TOP, 1, ["+test=rounding"]),
+    Unit("accum_runs", ACCUM_LIST, TOP, 1, ["+test=runs"]),
     Unit("accum_one_full", ACCUM_LIST, TOP, 1, ["+test=one", "+one_points=1048575"]),
     Unit("accum_stop", ACCUM_LIST, TOP, 1, ["+test=stop"]),
     Unit("accum_stop_s2", ACCUM_LIST, TOP, 2, ["+test=stop"]),

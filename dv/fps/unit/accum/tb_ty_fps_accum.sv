@@ -71,6 +71,8 @@ module tb_ty_fps_accum;
   int errors = 0;
   int rec_ready_pct = 100;
   int reset_edges = 0;
+  bit refused_last = 1'b0;
+  bit held_last = 1'b0;
   bit checking = 1'b0;
   int recs_taken = 0;
   int apps_taken = 0;
@@ -315,6 +317,8 @@ module tb_ty_fps_accum;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    refused_last <= rst_n && !stop && pt_valid && !pt_ready;
+    held_last <= rst_n && !stop && !pt_ready;
     reset_edges <= rst_n ? 0 : reset_edges + 1;
     if (cycle > WATCHDOG) begin
       $display("FAIL watchdog: %0d cycles", cycle);
@@ -329,10 +333,11 @@ module tb_ty_fps_accum;
     end
 
     if (rst_n && !stop) begin
-      // A point waits only in a cycle counted as a stall
-      if (pt_valid && !pt_ready && !acc_stall) begin
+      // A point waits only in a cycle counted as a stall, which is reported a cycle later
+      if ((refused_last && !acc_stall) || (acc_stall && !held_last)) begin
         errors++;
-        $display("FAIL cycle %0d: point refused without a stall", cycle);
+        $display("FAIL cycle %0d: stall %b after a cycle with ready %b", cycle, acc_stall,
+                 !held_last);
       end
       if (acc_stall) stalls++;
 
@@ -466,6 +471,13 @@ module tb_ty_fps_accum;
       if (taken) sent++;
     end
     pt_valid = 1'b0;
+
+    // Count the cycles that the last point still loses in A
+    #1;
+    while (stop_at < 0 && rst_n && !pt_ready) begin
+      @(negedge clk);
+      #1;
+    end
     cycles = cycle - began;
   endtask
 
@@ -600,9 +612,10 @@ module tb_ty_fps_accum;
     jobs++;
     points_total += stream_q.size();
     stalls_total += stalls;
-    $display("%s: %s, %0d points, %0d voxels, pass %0d cycles with %0d stalls, finish %0d cycles (V + %0d), %s",
+    $display("%s: %s, %0d points, %0d voxels, pass %0d cycles with %0d stalls (%.3f points a cycle), finish %0d cycles (V + %0d), %s",
              label, mean_mode ? "MEAN" : "FIRST", stream_q.size(), ref_voxels, pass_cycles, stalls,
-             finish_cycles, finish_cycles - ref_voxels, errors == errors_before ? "ok" : "FAILED");
+             real'(stream_q.size()) / real'(pass_cycles), finish_cycles, finish_cycles - ref_voxels,
+             errors == errors_before ? "ok" : "FAILED");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -660,6 +673,49 @@ module tb_ty_fps_accum;
     ref_clear();
     make_rounding(300);
     run_job("extremes first", 1'b0, 0, 100, 100, 1'b1);
+  endtask
+
+  // Runs of a fixed length over new slots, over row pairs, and back to a bank read before
+  task automatic test_runs();
+    int lengths[4] = '{1, 2, 8, 40};
+    foreach (lengths[i]) begin
+      ref_clear();
+      while (stream_q.size() < 4000) begin
+        int unsigned slot;
+        slot = ref_voxels;
+        for (int p = 0; p < lengths[i] && stream_q.size() < 4000; p++) begin
+          ref_point(slot, random_point(65536));
+        end
+      end
+      run_job($sformatf("runs of %0d", lengths[i]), 1'b1, 0, 100, 100, 1'b1);
+
+      // Slots s and s xor 32 take turns within each run
+      ref_clear();
+      for (int pair = 0; stream_q.size() < 4000; pair++) begin
+        int unsigned low;
+        low = 64 * (pair / 32) + pair % 32;
+        if (ref_voxels <= low) begin
+          while (ref_voxels < low) ref_point(ref_voxels, random_point(65536));
+        end
+        ref_point(low, random_point(65536));
+        ref_point(low + 32, random_point(65536));
+        for (int p = 2; p < lengths[i] && stream_q.size() < 4000; p++) begin
+          ref_point((p % 2 == 0) ? low : low + 32, random_point(65536));
+        end
+      end
+      run_job($sformatf("row pairs in runs of %0d", lengths[i]), 1'b1, 0, 100, 100, 1'b0);
+    end
+
+    // Runs of three alternate between two rows of one bank, so each run's first read meets the
+    // writes of the run before
+    ref_clear();
+    while (ref_voxels < 200) ref_point(ref_voxels, random_point(65536));
+    for (int r = 0; stream_q.size() < 4000; r++) begin
+      int unsigned slot;
+      slot = 64 * (r % 2) + (r / 2) % 64;
+      for (int p = 0; p < 3; p++) ref_point(slot, random_point(65536));
+    end
+    run_job("runs on two rows of one bank", 1'b1, 0, 100, 100, 1'b0);
   endtask
 
   // All points in one voxel at the largest offset, so the sums reach their top bits
@@ -753,6 +809,7 @@ module tb_ty_fps_accum;
     if (test_name == "partners" || test_name == "all") test_partners();
     if (test_name == "random" || test_name == "all") test_random();
     if (test_name == "rounding" || test_name == "all") test_rounding();
+    if (test_name == "runs" || test_name == "all") test_runs();
     if (test_name == "one" || test_name == "all") test_one(one_points);
     if (test_name == "stop" || test_name == "all") test_stop();
     if (test_name == "reset" || test_name == "all") test_reset();
