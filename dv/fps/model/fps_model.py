@@ -297,8 +297,8 @@ class VoxelPass:
 def voxel_pass(points, edge, mean):
     """Slots, counts, first indices and representatives of the voxel pass.
 
-    Points after a VOXEL_FULL point get slot -1; full_index is that point,
-    or -1 when every point found its voxel.
+    The VOXEL_FULL point and every later one get slot -1. full_index is
+    that point, or -1 when every point found its voxel.
     """
     points = np.asarray(points, dtype=np.int64).reshape(-1, 3)
     voxel_keys = pack_keys(quantize(points, edge))
