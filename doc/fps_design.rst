@@ -141,6 +141,69 @@ entry (``fps_entry_t``: point, 34-bit distance, taken flag) or during the
 voxel pass the accumulation entry (``acc_entry_t``: 20-bit count and three
 36-bit sums, or in ``FIRST`` mode the count and the first point).
 
+Voxel pass
+----------
+
+``ty_fps_vox`` takes one point a cycle and runs it through three stages
+after a pair register, which hands out lane 0 and then lane 1. The key and
+its bucket in each choice table are formed on the way into the issue stage.
+Each bucket bit is the XOR of the key bits whose hash row sets it, with the
+rows computed from the package's ``hash_row`` at elaboration. In the issue
+stage the point reads its bucket row in one bank of each choice table
+(``ty_fps_vox_table``). In the read stage the rows arrive and the key is
+compared with the 16 stash entries. In the decision stage the key is found,
+or placed by the rule of the specification, and the point leaves with its
+slot through an eight-entry output queue.
+
+Each choice table has a write buffer of six bucket rows. An insert puts the
+whole new row in the buffer, and the row is written to its bank in a later
+cycle in which that bank is not read, one row a table a cycle. A lookup of
+a bucket whose row is waiting lets that row be written in place of the
+read. The read stage replaces the row from the RAM with the buffer's row of
+the same bucket, and the decision stage replaces it again with the row
+inserted in the previous cycle, so the fill counts include every earlier
+insert. A key put in the stash in the previous cycle is matched by key. A
+second insert into a bucket whose row is waiting merges into that entry, so
+the buffer never holds two rows of one bucket. The issue waits while either
+buffer or the output queue lacks room for every point in flight, and
+``vox_stall`` is high in each cycle that a buffer holds it.
+
+The clear writes an empty row to one bucket of each table a cycle, buckets
+0 to 4,095, and empties the stash and both buffers as it starts. It starts
+in the first cycle after reset, in the cycle after ``vox_done``, and in the
+cycle after a ``stop`` that ends a running pass. A ``stop`` during a clear
+does not restart it. After ``vox_full`` no point inserts or leaves until
+``stop`` drops the pass.
+
+.. list-table:: Voxel pass rate in the voxel testbench (make test-fps-unit), output always ready, seed 1
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Scene
+     - Points
+     - Voxels
+     - Points a cycle
+     - Stall cycles
+   * - Scan rows at E = 4
+     - 4,792
+     - 991
+     - 0.999
+     - 0
+   * - Raster of new voxels at E = 0
+     - 16,384
+     - 16,384
+     - 1.000
+     - 0
+   * - Every key in one bank of both tables
+     - 1,500
+     - 1,360
+     - 0.66
+     - 781
+
+The rate counts cycles from the first pair taken to ``vox_done``, and the
+target is 0.95 points a cycle on scan-ordered scenes. The last scene is the
+worst case for the banks, and it is not a target.
+
 Accumulation and finish pass
 ----------------------------
 
