@@ -131,7 +131,9 @@ module ty_fps_regs
   // Counters
   logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_r;
   logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
-  logic    [   COUNTERS-1:0][    CNT_W:0] cnt_sum;
+  logic    [   COUNTERS-1:0]              cnt_top;
+  logic    [   COUNTERS-1:0][CNT_INC_W:0] cnt_low;
+  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_nxt;
 
   // Job register at a word address
   function automatic logic job_hit(logic [WORD_ADDR_W-1:0] addr);
@@ -344,22 +346,28 @@ module ty_fps_regs
     end
   end
 
-  // Counters: START zeroes them, and each holds at its largest value
+  // Counters: START zeroes them, and each holds at its largest value. A counter within an
+  // increment of the top is flagged from its own flops, so that only its low bits saturate and
+  // the late events never meet a wide compare.
   always_comb begin
     for (int counter = 0; counter < COUNTERS; counter++) begin
-      cnt_sum[counter] = {1'b0, cnt_r[counter]} + (CNT_W + 1)'(cnt_inc[counter]);
+      cnt_top[counter] = &cnt_r[counter][CNT_W-1:CNT_INC_W];
+      cnt_low[counter] = {1'b0, cnt_r[counter][CNT_INC_W-1:0]} + (CNT_INC_W + 1)'(cnt_inc[counter]);
+      if (!cnt_top[counter]) begin
+        cnt_nxt[counter] = cnt_r[counter] + CNT_W'(cnt_inc[counter]);
+      end else if (cnt_low[counter][CNT_INC_W]) begin
+        cnt_nxt[counter] = '1;
+      end else begin
+        cnt_nxt[counter] = {cnt_r[counter][CNT_W-1:CNT_INC_W], cnt_low[counter][CNT_INC_W-1:0]};
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || start) begin
       cnt_r <= '0;
     end else begin
-      for (int counter = 0; counter < COUNTERS; counter++) begin
-        if (start) cnt_r[counter] <= '0;
-        else if (cnt_sum[counter][CNT_W]) cnt_r[counter] <= '1;
-        else cnt_r[counter] <= cnt_sum[counter][CNT_W-1:0];
-      end
+      cnt_r <= cnt_nxt;
     end
   end
 

@@ -95,6 +95,8 @@ module ty_fps_wr
   logic                      error_in;
   logic                      issue;
   logic                      aw_valid_r;
+  rec_kind_e                 aw_kind_r;
+  logic                      advance_r;
   logic     [PTR_W-1:0]      aw_ptr_r;
   logic     [BURST_N_W-1:0]  aw_beats_r;
   logic                      aw_fire;
@@ -203,17 +205,21 @@ module ty_fps_wr
     if (!i_rst_n) begin
       vox_ptr_r     <= '0;
       smp_ptr_r     <= '0;
+      advance_r     <= 1'b0;
       aw_valid_r    <= 1'b0;
       outstanding_r <= '0;
     end else begin
+      // Advance the array in the cycle after the issue, which cannot issue again because the
+      // AW register is still full
       if (i_start) begin
         vox_ptr_r <= i_vox_addr[AXI_ADDR_W-1:BEAT_SHIFT];
         smp_ptr_r <= i_smp_addr[AXI_ADDR_W-1:BEAT_SHIFT];
-      end else if (issue && (kind_r == REC_SAMPLE)) begin
-        smp_ptr_r <= smp_ptr_r + PTR_W'(burst_n);
-      end else if (issue) begin
-        vox_ptr_r <= vox_ptr_r + PTR_W'(burst_n);
+      end else if (advance_r && (aw_kind_r == REC_SAMPLE)) begin
+        smp_ptr_r <= smp_ptr_r + PTR_W'(aw_beats_r);
+      end else if (advance_r) begin
+        vox_ptr_r <= vox_ptr_r + PTR_W'(aw_beats_r);
       end
+      advance_r <= issue;
 
       if (issue) aw_valid_r <= 1'b1;
       else if (aw_fire) aw_valid_r <= 1'b0;
@@ -226,6 +232,7 @@ module ty_fps_wr
     if (issue) begin
       aw_ptr_r   <= ptr;
       aw_beats_r <= burst_n;
+      aw_kind_r  <= kind_r;
     end
   end
 
@@ -356,6 +363,8 @@ module ty_fps_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_vrec_valid && i_srec_valid));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+  a_no_issue_while_advancing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> !issue);
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buf_push && (waiting_r != '0) && !issue |-> in_kind == kind_r);
