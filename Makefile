@@ -133,6 +133,9 @@ mutants-pta:
 mutants-lhr:
 	python3 dv/mutants/run_mutants.py --block lhr -j $(JOBS)
 
+mutants-fps:
+	python3 dv/mutants/run_mutants.py --block fps -j $(JOBS)
+
 clean:
 	rm -rf $(BUILD)
 

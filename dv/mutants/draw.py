@@ -42,6 +42,16 @@ LHR_TESTS = [
     (r"^rtl/common/ty_axil_slave\.sv$", "wr/seed1"),
 ]
 
+# Cheapest test that runs each unit of Tychy-FPS, by its runner's name and one test of it
+FPS_TESTS = [
+    (r"^rtl/fps/ty_fps_vox", "vox/fps_vox"),
+    (r"^rtl/fps/ty_fps_accum", "accum/accum_random"),
+    (r"^rtl/fps/ty_fps_(store|lanes)", "lanes/fps_lanes_basic"),
+    (r"^rtl/fps/ty_fps_regs\.sv$", "top/regmap"),
+    (r"^rtl/fps/ty_fps_(ctl|rd|wr|top)\.sv$", "top/smoke"),
+    (r"^rtl/common/ty_axil_slave\.sv$", "top/regmap"),
+]
+
 HEADER = (
     "# Mutation table of Tychy-PTA\n"
     "#\n"
@@ -66,11 +76,26 @@ LHR_HEADER = (
     "# Columns are separated by tabs.\n"
     "#\n")
 
+FPS_HEADER = (
+    "# Mutation table of Tychy-FPS\n"
+    "#\n"
+    "# Every row is a deliberate test bug: one changed RTL line that\n"
+    "# dv/mutants/run_mutants.py --block fps applies to a copy of the RTL under\n"
+    "# build/mutants/fps/<id>/. The RTL in rtl/ never carries these faults.\n"
+    "# Rows are only added. A row that does not build or whose line is gone\n"
+    "# stays here with that status and its reason. A waived survivor has\n"
+    "# status 'waived: REASON', and a survivor proved equivalent has status\n"
+    "# 'equivalent: REASON' naming its proof in dv/mutants/proofs.\n"
+    "# Columns are separated by tabs.\n"
+    "#\n")
+
 # Each block's file list, table, draw folder, row prefix, tests and header
 BLOCKS = {
     "pta": (FILE_LIST, TABLE, WORK, "M", UNIT_TESTS, HEADER),
     "lhr": ("rtl/ty_lhr.f", ROOT / "dv" / "lhr" / "mutants.txt",
             ROOT / "build" / "mutants" / "lhr" / "draw", "L", LHR_TESTS, LHR_HEADER),
+    "fps": ("rtl/ty_fps.f", ROOT / "dv" / "fps" / "mutants.txt",
+            ROOT / "build" / "mutants" / "fps" / "draw", "F", FPS_TESTS, FPS_HEADER),
 }
 
 # Name parts that mark a signal as control

@@ -34,6 +34,7 @@ CLOSED = ("waived", "equivalent")
 BLOCKS = {
     "pta": (TABLE, WORK, "rtl/ty_pta.f", "ty_pta_top"),
     "lhr": (ROOT / "dv" / "lhr" / "mutants.txt", WORK / "lhr", "rtl/ty_lhr.f", "ty_lhr_top"),
+    "fps": (ROOT / "dv" / "fps" / "mutants.txt", WORK / "fps", "rtl/ty_fps.f", "ty_fps_top"),
 }
 FILE_LIST, TOP = BLOCKS["pta"][2:]
 BLOCK = "pta"
@@ -53,6 +54,19 @@ LHR_RUNNERS = {
             ["build/lhr_tests/{name}/sim.out", "build/lhr_tests/{name}/check.log"],
             r"^1 passed, 0 failed$"),
 }
+# Tychy-FPS runners, in the same form
+FPS_RUNNERS = {
+    "vox": ("dv/fps/unit/vox/run_vox.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
+            ["build/fps_vox/{name}/sim.log"], r"^1 passed, 0 failed$"),
+    "accum": ("dv/fps/unit/accum/run_accum.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
+              ["build/fps_accum/{name}/sim.log"], r"^1 passed, 0 failed$"),
+    "lanes": ("dv/fps/unit/lanes/run_lanes.py", ["-k", "^{name}$", "--timeout", "{timeout}"],
+              ["build/fps_lanes/{name}/sim.log"], r"^1 passed, 0 failed$"),
+    "top": ("dv/fps/run_tests.py", ["-k", "^{name}$", "-j", "1", "--timeout", "{timeout}"],
+            ["build/fps_tests/{name}/sim.out", "build/fps_tests/{name}/check.log"],
+            r"^1 passed, 0 failed$"),
+}
+RUNNERS = {"lhr": LHR_RUNNERS, "fps": FPS_RUNNERS}
 LHR_TIMEOUT_WORDS = ("time-out", "timed out")
 
 # Errors at which a simulation of Tychy-LHR ends, because some mutants fail an
@@ -175,15 +189,16 @@ def first_error(log):
     return ""
 
 
-def run_lhr_test(test, folder, timeout):
-    """Run one Tychy-LHR test inside a copy, by its runner's own option that selects it.
+def run_runner_test(test, folder, timeout):
+    """Run one Tychy-LHR or Tychy-FPS test inside a copy, by its runner's own option that selects it.
 
     Returns (verdict, detail, log) with verdict pass, fail, timeout or error.
     """
     group, name = test.split("/", 1)
-    if group not in LHR_RUNNERS:
+    runners = RUNNERS[BLOCK]
+    if group not in runners:
         return "error", f"unknown test group in {test}", None
-    script, options, log_names, summary = LHR_RUNNERS[group]
+    script, options, log_names, summary = runners[group]
     seed = re.fullmatch(r"seed(\d+)", name)
     fields = {"name": name, "seed": seed.group(1) if seed else "", "timeout": timeout}
     if "{seed}" in " ".join(options) and not seed:
@@ -237,8 +252,8 @@ def compile_error_at(log, row, line):
 
 
 def run_any_test(test, folder, tag, timeout):
-    if BLOCK == "lhr":
-        return run_lhr_test(test, folder, timeout)
+    if BLOCK in RUNNERS:
+        return run_runner_test(test, folder, timeout)
     return run_test(test, folder, tag, timeout)
 
 
