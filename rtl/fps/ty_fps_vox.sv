@@ -220,9 +220,9 @@ module ty_fps_vox
 
   // Quantize to the key
   assign ser_key = {
-    16'($signed(ser_point.z) >>> i_edge_exp),
-    16'($signed(ser_point.y) >>> i_edge_exp),
-    16'($signed(ser_point.x) >>> i_edge_exp)
+    COORD_W'($signed(ser_point.z) >>> i_edge_exp),
+    COORD_W'($signed(ser_point.y) >>> i_edge_exp),
+    COORD_W'($signed(ser_point.x) >>> i_edge_exp)
   };
 
   // Issue the lookup when both buffers and the output queue have room for it
