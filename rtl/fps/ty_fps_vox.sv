@@ -405,11 +405,12 @@ module ty_fps_vox
   assign out_pop    = o_pt_valid && i_pt_ready;
 
 `ifndef SYNTHESIS
+  // A stop may drop the waiting pair, because the reader flushes on the same stop
   a_pair_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pair_valid && !o_pair_ready |=> i_pair_valid && $stable(
+      i_pair_valid && !o_pair_ready |=> i_stop || (i_pair_valid && $stable(
       i_pair
-  ));
+  )));
   a_pair_has_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pair_valid |-> i_pair.valid != 2'b00);
   a_pt_stable :

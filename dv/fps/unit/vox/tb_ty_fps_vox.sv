@@ -431,8 +431,13 @@ module tb_ty_fps_vox;
   // Stop for one to three cycles, then expect the clear
   task automatic do_stop();
     int cycles = 1 + $urandom_range(2);
-    if (!pair_valid) pair = '{valid: 2'b01, default: '0};
-    pair_valid = 1'b1;
+    // Drop a waiting pair at the stop, as the reader may, or offer one to be dropped
+    if ($urandom_range(1)) begin
+      pair_valid = 1'b0;
+    end else begin
+      if (!pair_valid) pair = '{valid: 2'b01, default: '0};
+      pair_valid = 1'b1;
+    end
     stop <= 1'b1;
     @(negedge clk);
     if (!clearing) fail("no clear after stop");
