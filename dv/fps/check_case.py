@@ -235,6 +235,12 @@ class Checker:
             if got != 0:
                 self.error(f"job {index}: CNT_CLEAR_WAIT {got} for a job started after the clear")
             return
+        if job["outcome"] != "done":
+            # A job cut short in CLEAR counts only the cycles it waited
+            if got > want + CLEAR_SLACK:
+                self.error(f"job {index}: CNT_CLEAR_WAIT {got}, more than the {want} cycles "
+                           f"left of the clear")
+            return
         if abs(got - want) > CLEAR_SLACK:
             self.error(f"job {index}: CNT_CLEAR_WAIT {got}, expected {want} within "
                        f"{CLEAR_SLACK} (clear from cycle {release}, START in {start})")

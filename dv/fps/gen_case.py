@@ -317,8 +317,10 @@ class Case:
         if "reset" in plan:
             outcome = "reset"
 
-        # Program the job
+        # Program the job; the host's wait grows with the sampling work
         wait = spec.get("wait", "irq" if index % 2 else "poll")
+        entries = n if fields["mode"] == MODES["SAMPLE"] else expect["voxels"]
+        limit = JOB_LIMIT + expect["samples"] * (-(-entries // 32) + 64)
         self.add("job", index)
         self.write("IRQ_STATUS", 0x3)
         self.write("IRQ_ENABLE", {"irq": 0x3, "race": 0x1}.get(wait, 0x0))
@@ -366,11 +368,11 @@ class Case:
             self.read_reset_values()
         else:
             if wait == "race":
-                self.add("race_w1c", spec.get("race_delay", 0), JOB_LIMIT)
+                self.add("race_w1c", spec.get("race_delay", 0), limit)
             if wait == "irq" and outcome in ("done", "error", "bad_job"):
-                self.add("wait_irq", JOB_LIMIT)
+                self.add("wait_irq", limit)
             else:
-                self.add("wait_idle", JOB_LIMIT)
+                self.add("wait_idle", limit)
             self.add("dump")
 
         np.save(self.out / f"points_{index}.npy", valid_points.astype(np.int16))
