@@ -413,8 +413,19 @@ module tb_ty_fps_vox;
         rst_n <= 1'b0;
         repeat (3) @(negedge clk);
         rst_n <= 1'b1;
-        @(negedge clk);
+
+        // Offer a pair in the first cycle after reset; with no pass started it must wait, and a
+        // stop with no pass running withdraws it without touching the clear
+        pair = '{valid: 2'b11, default: '0};
+        pair_valid = 1'b1;
+        @(posedge clk);
+        if (pair_ready) fail("pair taken in the first cycle after reset");
         if (!clearing) fail("no clear in the first cycle after reset");
+        @(negedge clk);
+        pair_valid = 1'b0;
+        stop <= 1'b1;
+        @(negedge clk);
+        stop <= 1'b0;
         $display("pass %s: reset after %0d points", name, out_count);
       end else begin
         do_stop();
