@@ -172,12 +172,21 @@ class Checker:
         mode = fields["mode"]
         done = job["outcome"] == "done"
         status = dump["status"] & STATUS_MASK
-        want_status = (job["code"] << 8) | (0x4 if job["aborted"] else 0)
+        code = job["code"]
+        irq_choices = None
+        if job["error_in_drain"] and any(b[0] in ("AR", "AW") and b[4] != 0
+                                         for b in self.bursts[index]):
+            # An error response to a burst issued before the abort is reported too
+            code = job["error_in_drain"]
+            irq_choices = (0x0, 0x2)
+        want_status = (code << 8) | (0x4 if job["aborted"] else 0)
         if status != want_status:
             self.error(f"job {index}: STATUS {dump['status']:08x}, expected {want_status:08x} "
                        f"under mask {STATUS_MASK:03x}")
-        if not job.get("race", job["wait"] == "race"):
-            want_irq = 0x1 if done else 0x2 if job["code"] else 0x0
+        if job["wait"] != "race":
+            want_irq = 0x1 if done else 0x2 if code else 0x0
+            if irq_choices and dump["irq"] in irq_choices:
+                want_irq = dump["irq"]
             if dump["irq"] != want_irq:
                 self.error(f"job {index}: IRQ_STATUS {dump['irq']:x}, expected {want_irq:x}")
         voxels = expect["voxels"] if done and mode in (0, 2) else 0

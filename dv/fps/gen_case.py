@@ -311,9 +311,13 @@ class Case:
             code = ERRORS["READ_ERROR"] if plan["error"]["channel"].startswith("rd") \
                 else ERRORS["WRITE_ERROR"]
         aborted = "abort" in plan and plan["abort"].get("phase") != "DRAIN"
+        error_in_drain = 0
         if aborted:
             outcome = "aborted"
-            code = ERRORS["NONE"] if "error" not in plan else code
+            if "error" in plan:
+                # The error is reported only if its burst was issued before the abort
+                error_in_drain = code
+            code = ERRORS["NONE"]
         if "reset" in plan:
             outcome = "reset"
 
@@ -378,7 +382,7 @@ class Case:
         np.save(self.out / f"points_{index}.npy", valid_points.astype(np.int16))
         self.jobs.append({
             "index": index, "fields": fields, "mode_word": mode_word, "outcome": outcome,
-            "code": code, "aborted": aborted, "wait": wait, "plan": plan,
+            "code": code, "aborted": aborted, "error_in_drain": error_in_drain, "wait": wait, "plan": plan,
             "expect": expect, "targets": spec.get("targets", []),
             "independent": spec.get("independent", True), "after_reset": self.after_reset,
             "after_clear": bool(spec.get("after_clear", False)),
@@ -432,6 +436,12 @@ class Case:
             self.write(name, 0)
             self.read(name, 0, READ_MASK[name])
         self.read("CTRL", 0, 0xFFFF_FFFF)
+
+        # A write and a read of one register together: the write is taken first
+        for name in ("COUNT", "IRQ_ENABLE", "MODE"):
+            value = int(self.rng.integers(0, 1 << 32))
+            self.add("write_read", hx(REG[name]), hx(value), hx(READ_MASK[name]))
+            self.write(name, 0)
 
         # A bad job sets ERROR; clearing the other bit leaves it, clearing it drops the irq
         self.add("job", self.job_count)

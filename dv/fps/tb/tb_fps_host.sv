@@ -141,6 +141,7 @@ module tb_fps_host #(
       "reset":         args = 1;
       "mem_error":     begin args = 3; text_arg = 1; end
       "race_w1c":      args = 2;
+      "write_read":    args = 3;
       "end":           args = 0;
       default: return $sformatf("unknown command '%s'", words[0]);
     endcase
@@ -437,6 +438,24 @@ module tb_fps_host #(
           else wr_err_resp = 2'(num(words[3]));
         end
         "race_w1c": race_w1c(num(words[1]), num(words[2]), where);
+        "write_read": begin
+          // A write and a read of one register presented in the same cycle to the idle slave
+          logic [DATA_W-1:0] read_data;
+          logic [1:0] read_resp;
+          bit read_aborted;
+          u_axil.set_fixed(1'b1);
+          fork
+            reg_write(num(words[1]), num(words[2]), '1, resp, hs_cycle, aborted);
+            reg_read(num(words[1]), read_data, read_resp, ar_cycle, read_aborted);
+          join
+          u_axil.set_fixed(1'b0);
+          if (!aborted && !read_aborted
+              && (read_data & num(words[3])) != (num(words[2]) & num(words[3]))) begin
+            fail($sformatf({"%s: read of %s taken in cycle %0d beside a write taken in %0d ",
+                            "gave %08h, not the written %08h"}, where, words[1], ar_cycle,
+                           hs_cycle, read_data, num(words[2])));
+          end
+        end
         "end": begin
           log_line($sformatf("HOST script done at cycle %0d, %0d resets", cycle, reset_count));
           pass();
