@@ -133,7 +133,8 @@ module ty_fps_regs
   logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
   logic    [   COUNTERS-1:0]              cnt_top;
   logic    [   COUNTERS-1:0][CNT_INC_W:0] cnt_low;
-  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_nxt;
+  logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc_r;
+  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_value;
 
   // Job register at a word address
   function automatic logic job_hit(logic [WORD_ADDR_W-1:0] addr);
@@ -346,19 +347,29 @@ module ty_fps_regs
     end
   end
 
-  // Counters: START zeroes them, and each holds at its largest value. A counter within an
-  // increment of the top is flagged from its own flops, so that only its low bits saturate and
-  // the late events never meet a wide compare.
+  // Counters: START zeroes them, and each holds at its largest value. The events are registered
+  // first, because they come from the memory handshakes, and a counter reads as its flops plus
+  // the registered events, so that a read in the cycle after BUSY falls still sees the last
+  // cycle of the job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      cnt_inc_r <= '0;
+    end else begin
+      cnt_inc_r <= cnt_inc;
+    end
+  end
+
   always_comb begin
     for (int counter = 0; counter < COUNTERS; counter++) begin
       cnt_top[counter] = &cnt_r[counter][CNT_W-1:CNT_INC_W];
-      cnt_low[counter] = {1'b0, cnt_r[counter][CNT_INC_W-1:0]} + (CNT_INC_W + 1)'(cnt_inc[counter]);
+      cnt_low[counter] = {1'b0, cnt_r[counter][CNT_INC_W-1:0]} +
+                         (CNT_INC_W + 1)'(cnt_inc_r[counter]);
       if (!cnt_top[counter]) begin
-        cnt_nxt[counter] = cnt_r[counter] + CNT_W'(cnt_inc[counter]);
+        cnt_value[counter] = cnt_r[counter] + CNT_W'(cnt_inc_r[counter]);
       end else if (cnt_low[counter][CNT_INC_W]) begin
-        cnt_nxt[counter] = '1;
+        cnt_value[counter] = '1;
       end else begin
-        cnt_nxt[counter] = {cnt_r[counter][CNT_W-1:CNT_INC_W], cnt_low[counter][CNT_INC_W-1:0]};
+        cnt_value[counter] = {cnt_r[counter][CNT_W-1:CNT_INC_W], cnt_low[counter][CNT_INC_W-1:0]};
       end
     end
   end
@@ -367,7 +378,7 @@ module ty_fps_regs
     if (!i_rst_n || start) begin
       cnt_r <= '0;
     end else begin
-      cnt_r <= cnt_nxt;
+      cnt_r <= cnt_value;
     end
   end
 
@@ -378,7 +389,7 @@ module ty_fps_regs
     for (int counter = 0; counter < COUNTERS; counter++) begin
       if (read_addr == ADDR_COUNTERS + WORD_ADDR_W'(counter)) begin
         read_counter_hit = 1'b1;
-        read_counter     = cnt_r[counter];
+        read_counter     = cnt_value[counter];
       end
     end
   end
