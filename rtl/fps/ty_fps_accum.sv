@@ -57,13 +57,6 @@ module ty_fps_accum
   typedef logic [STORE_WORD_W-1:0] word_t;
   typedef logic [OFFSET_W-1:0] offset_t;
 
-  // In FIRST mode an entry keeps the count and, in its low bits, the first point
-  typedef struct packed {
-    logic [COUNT_W-1:0]                 count;
-    logic [ENTRY_W-COUNT_W-KEY_W-1:0]   pad;
-    point_t                             point;
-  } first_entry_t;
-
   // Finish pass side data, carried through the dividers
   typedef struct packed {
     logic [COUNT_W-1:0] count;
@@ -98,13 +91,13 @@ module ty_fps_accum
 
   // ---------------------------------------------------------------------------------------------
   // Voxel pass: A reads the point's row, B catches the row, C adds the point and D writes the
-  // row back. W1 and W2 keep the last two rows written.
+  // row back. W1 keeps the last row written.
   logic                     a_valid_r;
   row_key_t                 a_key_r;
   logic                     a_upper_r;
   logic                     a_first_r;
   offset_t      [      2:0] a_offset_r;
-  point_t                   a_point_r;
+  point_t                   a_init_r;
   logic         [INDEX_W-1:0] a_index_r;
   logic         [ SLOT_W-1:0] a_slot_r;
   logic                     b_valid_r;
@@ -112,16 +105,17 @@ module ty_fps_accum
   logic                     b_upper_r;
   logic                     b_first_r;
   offset_t      [      2:0] b_offset_r;
-  point_t                   b_point_r;
+  point_t                   b_init_r;
   logic         [      2:0] b_from_r;
   logic                     c_valid_r;
   row_key_t                 c_key_r;
   logic                     c_upper_r;
   logic                     c_first_r;
   offset_t      [      2:0] c_offset_r;
-  point_t                   c_point_r;
+  point_t                   c_init_r;
   logic         [      2:0] c_from_r;
-  word_t                    c_rdata_r;
+  word_t                    c_older_r;
+  logic         [      3:0] c_own_r;
   logic                     d_valid_r;
   row_key_t                 d_key_r;
   word_t                    d_data_r;
@@ -130,7 +124,6 @@ module ty_fps_accum
   word_t                    w1_data_r;
   logic                     w2_valid_r;
   row_key_t                 w2_key_r;
-  word_t                    w2_data_r;
 
   logic         [      2:0] a_match;
   logic                     a_read;
@@ -138,13 +131,11 @@ module ty_fps_accum
   logic                     a_go;
   logic                     pt_take;
   logic                     stall_r;
+  word_t                    b_older;
   word_t                    c_base;
   logic         [ENTRY_W-1:0] c_old;
   acc_entry_t               c_sum_old;
   acc_entry_t               c_sum_new;
-  first_entry_t             c_first_old;
-  first_entry_t             c_first_new;
-  logic         [ENTRY_W-1:0] c_new;
   word_t                    c_row_new;
 
   // Take a point whenever A moves on
@@ -176,8 +167,10 @@ module ty_fps_accum
       a_key_r.bank <= i_pt.slot[STORE_BANK_W-1:0];
       a_upper_r  <= i_pt.slot[HALF_BIT];
       a_first_r  <= i_pt.first;
-      a_offset_r <= {offset(i_pt.point.z), offset(i_pt.point.y), offset(i_pt.point.x)};
-      a_point_r  <= i_pt.point;
+      a_offset_r <= i_mean ? {offset(i_pt.point.z), offset(i_pt.point.y), offset(i_pt.point.x)} : '0;
+      // In FIRST mode an entry holds the count and, in bits 47:0, the first point, which the
+      // point that opens the voxel brings in place of the old half
+      a_init_r   <= (i_mean || !i_pt.first) ? '0 : i_pt.point;
       a_index_r  <= i_pt.index;
       a_slot_r   <= i_pt.slot;
     end
@@ -185,21 +178,22 @@ module ty_fps_accum
     b_upper_r  <= a_upper_r;
     b_first_r  <= a_first_r;
     b_offset_r <= a_offset_r;
-    b_point_r  <= a_point_r;
+    b_init_r  <= a_init_r;
     b_from_r   <= a_match;
     c_key_r    <= b_key_r;
     c_upper_r  <= b_upper_r;
     c_first_r  <= b_first_r;
     c_offset_r <= b_offset_r;
-    c_point_r  <= b_point_r;
+    c_init_r  <= b_init_r;
     c_from_r   <= b_from_r;
-    c_rdata_r  <= i_rdata;
+    c_older_r  <= b_older;
+    c_own_r    <= b_first_r ? 4'b0000 : {b_from_r[0] && b_upper_r, b_from_r[0] && !b_upper_r,
+                                         !b_from_r[0] && b_upper_r, !b_from_r[0] && !b_upper_r};
     d_key_r    <= c_key_r;
     d_data_r   <= c_row_new;
     w1_key_r   <= d_key_r;
     w1_data_r  <= d_data_r;
     w2_key_r   <= w1_key_r;
-    w2_data_r  <= w1_data_r;
   end
 
   // A point whose row is still in B, C or D skips its read and takes the row from D, W1 or W2
@@ -220,37 +214,34 @@ module ty_fps_accum
 
   assign o_stall = stall_r;
 
-  // Pick the newest copy of the row and the slot's half of it
+  // Pick the newest copy of the row. Only D's row is new in C's own cycle, so B already picks
+  // among the older copies (the rows that D and W1 hold now become W1 and W2), which keeps the
+  // add loop to one mux.
   always_comb begin
-    if (c_from_r[0]) c_base = d_data_r;
-    else if (c_from_r[1]) c_base = w1_data_r;
-    else if (c_from_r[2]) c_base = w2_data_r;
-    else c_base = c_rdata_r;
+    if (b_from_r[1]) b_older = d_data_r;
+    else if (b_from_r[2]) b_older = w1_data_r;
+    else b_older = i_rdata;
   end
 
-  assign c_old = c_upper_r ? c_base[STORE_WORD_W-1:ENTRY_W] : c_base[ENTRY_W-1:0];
+  assign c_base = c_from_r[0] ? d_data_r : c_older_r;
 
-  // Add the point, from zero when it opened the voxel
+  // Select the slot's own half in one AND-OR level with its own decoded selects, because the
+  // add loop cannot afford the fan-out of c_from_r, c_upper_r and c_first_r in series. A point
+  // that opened its voxel selects no half and starts from zero.
+  assign c_old = ({ENTRY_W{c_own_r[0]}} & c_older_r[ENTRY_W-1:0])
+               | ({ENTRY_W{c_own_r[1]}} & c_older_r[STORE_WORD_W-1:ENTRY_W])
+               | ({ENTRY_W{c_own_r[2]}} & d_data_r[ENTRY_W-1:0])
+               | ({ENTRY_W{c_own_r[3]}} & d_data_r[STORE_WORD_W-1:ENTRY_W]);
+
+  // Add the point. FIRST mode adds nothing to an entry that starts as the first point, so both
+  // modes share the adders.
   always_comb begin
-    c_sum_old   = acc_entry_t'(c_old);
-    c_first_old = first_entry_t'(c_old);
-    if (c_first_r) begin
-      c_sum_old         = '0;
-      c_first_old.count = '0;
-      c_first_old.pad   = '0;
-      c_first_old.point = c_point_r;
-    end
-
+    c_sum_old       = acc_entry_t'(c_old | ENTRY_W'(c_init_r));
     c_sum_new.count = c_sum_old.count + 1'b1;
     c_sum_new.sum_x = c_sum_old.sum_x + SUM_W'(c_offset_r[0]);
     c_sum_new.sum_y = c_sum_old.sum_y + SUM_W'(c_offset_r[1]);
     c_sum_new.sum_z = c_sum_old.sum_z + SUM_W'(c_offset_r[2]);
-
-    c_first_new       = c_first_old;
-    c_first_new.count = c_first_old.count + 1'b1;
-
-    c_new = mean_r ? ENTRY_W'(c_sum_new) : ENTRY_W'(c_first_new);
-    c_row_new = c_upper_r ? {c_new, c_base[ENTRY_W-1:0]} : {c_base[STORE_WORD_W-1:ENTRY_W], c_new};
+    c_row_new = c_upper_r ? {c_sum_new, c_base[ENTRY_W-1:0]} : {c_base[STORE_WORD_W-1:ENTRY_W], c_sum_new};
   end
 
   assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r;
@@ -274,11 +265,13 @@ module ty_fps_accum
 
   // Entry, then dividend and divisor
   logic                          ent_valid_r;
-  acc_entry_t                    ent_entry_r;
-  point_t                        ent_point;
-  fin_side_t                     ent_side_r;
+  acc_entry_t                    bus_sums;
+  point_t                        bus_point;
   logic     [2:0][    SUM_W-1:0] ent_sum;
   logic     [      COUNT_W-1:0]  ent_count;
+  logic     [2:0][    SUM_W-1:0] ent_sum_r;
+  logic     [      COUNT_W-1:0]  ent_count_r;
+  fin_side_t                     ent_side_r;
   logic                          div_valid_r;
   logic     [2:0][DIVIDEND_W-1:0] div_dividend_r;
   logic     [    DIVISOR_W-1:0]  div_divisor_r;
@@ -366,27 +359,30 @@ module ty_fps_accum
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      ent_entry_r            <= acc_entry_t'(bus_entry);
-      ent_side_r.count       <= bus_entry[ENTRY_W-1-:COUNT_W];
-      ent_side_r.first_index <= bus_first_index;
-      ent_side_r.last        <= bus_last_r;
+  // FIRST mode divides the first point by one: (2 S + 1) / 2 with S the offset coordinate. Pick
+  // the sums here, so that the mode's fan-out stays off the dividend adders.
+  assign bus_sums  = acc_entry_t'(bus_entry);
+  assign bus_point = bus_entry[KEY_W-1:0];
+
+  always_comb begin
+    if (mean_r) begin
+      ent_sum   = {bus_sums.sum_z, bus_sums.sum_y, bus_sums.sum_x};
+      ent_count = bus_sums.count;
+    end else begin
+      ent_sum[0] = SUM_W'(offset(bus_point.x));
+      ent_sum[1] = SUM_W'(offset(bus_point.y));
+      ent_sum[2] = SUM_W'(offset(bus_point.z));
+      ent_count  = COUNT_W'(1);
     end
   end
 
-  assign ent_point = ent_entry_r[KEY_W-1:0];
-
-  // FIRST mode divides the first point by one: (2 S + 1) / 2 with S the offset coordinate
-  always_comb begin
-    if (mean_r) begin
-      ent_sum           = {ent_entry_r.sum_z, ent_entry_r.sum_y, ent_entry_r.sum_x};
-      ent_count = ent_entry_r.count;
-    end else begin
-      ent_sum[0]        = SUM_W'(offset(ent_point.x));
-      ent_sum[1]        = SUM_W'(offset(ent_point.y));
-      ent_sum[2]        = SUM_W'(offset(ent_point.z));
-      ent_count = COUNT_W'(1);
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      ent_sum_r              <= ent_sum;
+      ent_count_r            <= ent_count;
+      ent_side_r.count       <= bus_sums.count;
+      ent_side_r.first_index <= bus_first_index;
+      ent_side_r.last        <= bus_last_r;
     end
   end
 
@@ -394,9 +390,9 @@ module ty_fps_accum
   always_ff @(posedge i_clk) begin
     if (advance) begin
       for (int axis = 0; axis < 3; axis++) begin
-        div_dividend_r[axis] <= {ent_sum[axis], 1'b0} + DIVIDEND_W'(ent_count);
+        div_dividend_r[axis] <= {ent_sum_r[axis], 1'b0} + DIVIDEND_W'(ent_count_r);
       end
-      div_divisor_r <= {ent_count, 1'b0};
+      div_divisor_r <= {ent_count_r, 1'b0};
       div_side_r    <= ent_side_r;
     end
   end
@@ -553,6 +549,10 @@ module ty_fps_accum
   a_from_w2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_valid_r |-> c_from_r[2] == (w2_valid_r && w2_key_r == c_key_r));
+
+  a_own_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_valid_r |-> c_old == (c_first_r ? '0 : c_upper_r ? c_base[STORE_WORD_W-1:ENTRY_W] : c_base[ENTRY_W-1:0]));
 
   // Phases never overlap
   a_finish_idle :
