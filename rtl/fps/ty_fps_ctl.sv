@@ -68,57 +68,57 @@ module ty_fps_ctl
     ST_DRAIN
   } state_e;
 
-  state_e                state_r;
-  state_e                state_nxt;
-  logic                  busy_r;
+  state_e              state_r;
+  state_e              state_nxt;
+  logic                busy_r;
 
   // Job checks
-  logic                  voxel_mode;
-  logic                  sample_mode;
-  logic                  sampling;
-  logic                  bad_mode;
-  logic                  bad_stride;
-  logic                  bad_count;
-  logic                  bad_samples;
-  logic                  bad_align;
-  logic                  bad_job;
+  logic                voxel_mode;
+  logic                sample_mode;
+  logic                sampling;
+  logic                bad_mode;
+  logic                bad_stride;
+  logic                bad_count;
+  logic                bad_samples;
+  logic                bad_align;
+  logic                bad_job;
 
   // Errors of this cycle, lowest code first
-  logic                  any_error;
-  err_e                  cycle_error;
-  err_e                  error_r;
-  logic                  aborted_r;
-  logic                  abort_now;
+  logic                any_error;
+  err_e                cycle_error;
+  err_e                error_r;
+  logic                aborted_r;
+  logic                abort_now;
 
   // Phase progress
-  logic                  vox_done_r;
-  logic                  finish_done_r;
-  logic                  smp_done_r;
-  logic                  first_cycle_r;
-  logic                  end_now;
-  logic                  read_over;
-  logic                  drain_over;
+  logic                vox_done_r;
+  logic                finish_done_r;
+  logic                smp_done_r;
+  logic                first_cycle_r;
+  logic                end_now;
+  logic                read_over;
+  logic                drain_over;
 
   // Pulses to the units
-  logic                  rd_start_r;
-  logic                  vox_start_r;
-  logic                  finish_start_r;
-  logic                  smp_start_r;
+  logic                rd_start_r;
+  logic                vox_start_r;
+  logic                finish_start_r;
+  logic                smp_start_r;
 
   // Voxel pass results and the sampling sizes
-  logic [  SLOT_W:0] voxels_r;
-  logic [SLOT_W-1:0] start_slot_r;
-  logic [  SLOT_W:0] entries_r;
-  logic [  SLOT_W:0] take_r;
-  logic [SLOT_W-1:0] first_r;
-  logic              short_r;
-  logic [  SLOT_W:0] entries;
-  logic              short_take;
+  logic   [  SLOT_W:0] voxels_r;
+  logic   [SLOT_W-1:0] start_slot_r;
+  logic   [  SLOT_W:0] entries_r;
+  logic   [  SLOT_W:0] take_r;
+  logic   [SLOT_W-1:0] first_r;
+  logic                short_r;
+  logic   [  SLOT_W:0] entries;
+  logic                short_take;
 
   // Decode the mode
-  assign voxel_mode  = (i_job.mode == MODE_VOXEL) || (i_job.mode == MODE_VOXEL_SAMPLE);
+  assign voxel_mode = (i_job.mode == MODE_VOXEL) || (i_job.mode == MODE_VOXEL_SAMPLE);
   assign sample_mode = (i_job.mode == MODE_SAMPLE);
-  assign sampling    = (i_job.mode == MODE_SAMPLE) || (i_job.mode == MODE_VOXEL_SAMPLE);
+  assign sampling = (i_job.mode == MODE_SAMPLE) || (i_job.mode == MODE_VOXEL_SAMPLE);
 
   // Check the job; the registers hold it still from START to the end of the job
   assign bad_mode = (i_job.mode == MODE_RESERVED);
@@ -299,19 +299,19 @@ module ty_fps_ctl
   end
 
   // Outputs
-  assign o_busy          = busy_r;
-  assign o_stop          = (state_r == ST_DRAIN);
-  assign o_job_end       = end_now;
-  assign o_job_error     = ((state_r == ST_CHECK) && bad_job) ? ERR_BAD_JOB : error_r;
-  assign o_job_aborted   = aborted_r;
-  assign o_rd_start      = rd_start_r;
-  assign o_vox_start     = vox_start_r;
-  assign o_finish_start  = finish_start_r;
-  assign o_smp_start     = smp_start_r;
-  assign o_smp_entries   = entries_r;
-  assign o_smp_count     = take_r;
-  assign o_smp_first     = first_r;
-  assign o_capture_index = sample_mode ? i_job.start_index[SLOT_W-1:0] : start_slot_r;
+  assign o_busy              = busy_r;
+  assign o_stop              = (state_r == ST_DRAIN);
+  assign o_job_end           = end_now;
+  assign o_job_error         = ((state_r == ST_CHECK) && bad_job) ? ERR_BAD_JOB : error_r;
+  assign o_job_aborted       = aborted_r;
+  assign o_rd_start          = rd_start_r;
+  assign o_vox_start         = vox_start_r;
+  assign o_finish_start      = finish_start_r;
+  assign o_smp_start         = smp_start_r;
+  assign o_smp_entries       = entries_r;
+  assign o_smp_count         = take_r;
+  assign o_smp_first         = first_r;
+  assign o_capture_index     = sample_mode ? i_job.start_index[SLOT_W-1:0] : start_slot_r;
 
   assign o_result.voxels     = voxel_mode ? voxels_r : '0;
   assign o_result.samples    = sampling ? take_r : '0;

@@ -60,40 +60,40 @@ module ty_fps_rd
   } land_t;
 
   // Burst requests
-  logic     [     PTR_W-1:0] next_ptr_r;
-  logic     [    BEAT_W-1:0] remaining_r;
-  logic     [LAND_CNT_W-1:0] credit_r;
-  logic     [ OUT_CNT_W-1:0] outstanding_r;
-  logic     [ BURST_N_W-1:0] to_page;
-  logic     [ BURST_N_W-1:0] burst_n;
-  logic                      issue;
-  logic                      drop_r;
-  logic                      error_in;
-  logic                      ar_valid_r;
-  logic     [     PTR_W-1:0] ar_ptr_r;
-  logic     [ BURST_N_W-1:0] ar_beats_r;
-  logic                      ar_fire;
+  logic  [     PTR_W-1:0] next_ptr_r;
+  logic  [    BEAT_W-1:0] remaining_r;
+  logic  [LAND_CNT_W-1:0] credit_r;
+  logic  [ OUT_CNT_W-1:0] outstanding_r;
+  logic  [ BURST_N_W-1:0] to_page;
+  logic  [ BURST_N_W-1:0] burst_n;
+  logic                   issue;
+  logic                   drop_r;
+  logic                   error_in;
+  logic                   ar_valid_r;
+  logic  [     PTR_W-1:0] ar_ptr_r;
+  logic  [ BURST_N_W-1:0] ar_beats_r;
+  logic                   ar_fire;
 
   // R beats
-  logic                      r_fire;
-  logic                      r_valid_r;
-  logic     [           1:0] r_resp_r;
-  land_t                     r_data_r;
-  logic                      r_error;
-  logic                      land_push;
+  logic                   r_fire;
+  logic                   r_valid_r;
+  logic  [           1:0] r_resp_r;
+  land_t                  r_data_r;
+  logic                   r_error;
+  logic                   land_push;
 
   // Landing buffer and delivery
-  logic                      land_ready;
-  logic                      land_valid;
-  logic                      land_pop;
-  land_t                     land_head;
-  logic     [LAND_CNT_W-1:0] land_count;
-  logic                      land_flush;
-  logic     [    BEAT_W-1:0] out_beat_r;
-  logic     [    BEAT_W-1:0] last_beat_r;
-  logic                      stride16_r;
-  logic                      odd_r;
-  logic                      out_last;
+  logic                   land_ready;
+  logic                   land_valid;
+  logic                   land_pop;
+  land_t                  land_head;
+  logic  [LAND_CNT_W-1:0] land_count;
+  logic                   land_flush;
+  logic  [    BEAT_W-1:0] out_beat_r;
+  logic  [    BEAT_W-1:0] last_beat_r;
+  logic                   stride16_r;
+  logic                   odd_r;
+  logic                   out_last;
 
   // Beats left to the next 4 KiB boundary, at most a burst
   always_comb begin
@@ -253,7 +253,7 @@ module ty_fps_rd
   assign o_idle  = !ar_valid_r && (outstanding_r == '0) && !r_valid_r && !land_valid &&
                    (land_count == '0) && ((remaining_r == '0) || drop_r);
   assign o_error = r_error;
-  assign o_beat  = r_fire;
+  assign o_beat = r_fire;
 
 `ifndef SYNTHESIS
   // Beats of the burst at the head of the outstanding ones
@@ -266,8 +266,11 @@ module ty_fps_rd
 
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_axi_arvalid && !i_m_axi_arready |=> o_m_axi_arvalid && $stable(o_m_axi_araddr) &&
-                                               $stable(o_m_axi_arlen));
+      o_m_axi_arvalid && !i_m_axi_arready |=> o_m_axi_arvalid && $stable(
+      o_m_axi_araddr
+  ) && $stable(
+      o_m_axi_arlen
+  ));
   a_ar_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_axi_arvalid |-> 32'(o_m_axi_arlen) < AXI_MAX_BEATS);
@@ -290,7 +293,9 @@ module ty_fps_rd
       r_fire |-> 32'(r_beats_r) < AXI_MAX_BEATS);
   a_pair_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pair_valid && !i_pair_ready && !i_stop |=> o_pair_valid && $stable(o_pair));
+      o_pair_valid && !i_pair_ready && !i_stop |=> o_pair_valid && $stable(
+      o_pair
+  ));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
   a_rready_out_of_reset :

@@ -90,51 +90,51 @@ module ty_fps_regs
   localparam int unsigned FLAG_SHORT = 0;
 
   // Write requests
-  logic                                 write_now;
-  logic    [WORD_ADDR_W-1:0]            write_addr;
-  logic    [     WORD_W-1:0]            write_data;
-  logic    [     STRB_W-1:0]            write_strb;
-  logic    [     WORD_W-1:0]            write_mask;
-  logic    [            1:0]            write_resp;
-  logic                                 write_mapped;
-  logic                                 write_job;
-  logic                                 write_ctrl;
-  logic                                 write_start;
-  logic                                 write_refused;
-  logic                                 write_ok;
-  logic    [     WORD_W-1:0]            mode_word;
+  logic                                     write_now;
+  logic    [WORD_ADDR_W-1:0]                write_addr;
+  logic    [     WORD_W-1:0]                write_data;
+  logic    [     STRB_W-1:0]                write_strb;
+  logic    [     WORD_W-1:0]                write_mask;
+  logic    [            1:0]                write_resp;
+  logic                                     write_mapped;
+  logic                                     write_job;
+  logic                                     write_ctrl;
+  logic                                     write_start;
+  logic                                     write_refused;
+  logic                                     write_ok;
+  logic    [     WORD_W-1:0]                mode_word;
 
   // Read requests
-  logic    [WORD_ADDR_W-1:0]            read_addr;
-  logic    [     WORD_W-1:0]            read_data;
-  logic                                 read_counter_hit;
-  logic    [     WORD_W-1:0]            read_counter;
-  logic                                 read_mapped;
-  logic    [            1:0]            read_resp;
+  logic    [WORD_ADDR_W-1:0]                read_addr;
+  logic    [     WORD_W-1:0]                read_data;
+  logic                                     read_counter_hit;
+  logic    [     WORD_W-1:0]                read_counter;
+  logic                                     read_mapped;
+  logic    [            1:0]                read_resp;
 
   // Job, status and results
-  job_t                                 job_r;
-  job_t                                 job_nxt;
-  logic                                 start;
-  logic                                 abort;
-  logic                                 job_done;
-  err_e                                 error_r;
-  logic                                 aborted_r;
-  result_t                              result_r;
-  logic    [      IRQ_W-1:0]            irq_status_r;
-  logic    [      IRQ_W-1:0]            irq_status_nxt;
-  logic    [      IRQ_W-1:0]            irq_enable_r;
-  logic    [      IRQ_W-1:0]            irq_enable_nxt;
-  logic    [      IRQ_W-1:0]            irq_set;
-  logic                                 irq_r;
+  job_t                                     job_r;
+  job_t                                     job_nxt;
+  logic                                     start;
+  logic                                     abort;
+  logic                                     job_done;
+  err_e                                     error_r;
+  logic                                     aborted_r;
+  result_t                                  result_r;
+  logic    [      IRQ_W-1:0]                irq_status_r;
+  logic    [      IRQ_W-1:0]                irq_status_nxt;
+  logic    [      IRQ_W-1:0]                irq_enable_r;
+  logic    [      IRQ_W-1:0]                irq_enable_nxt;
+  logic    [      IRQ_W-1:0]                irq_set;
+  logic                                     irq_r;
 
   // Counters
-  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_r;
+  logic    [   COUNTERS-1:0][    CNT_W-1:0] cnt_r;
   logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
-  logic    [   COUNTERS-1:0]              cnt_top;
-  logic    [   COUNTERS-1:0][CNT_INC_W:0] cnt_low;
+  logic    [   COUNTERS-1:0]                cnt_top;
+  logic    [   COUNTERS-1:0][  CNT_INC_W:0] cnt_low;
   logic    [   COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc_r;
-  logic    [   COUNTERS-1:0][CNT_W-1:0] cnt_value;
+  logic    [   COUNTERS-1:0][    CNT_W-1:0] cnt_value;
 
   // Job register at a word address
   function automatic logic job_hit(logic [WORD_ADDR_W-1:0] addr);
@@ -154,14 +154,14 @@ module ty_fps_regs
       return 1'b1;
       default: begin
         return job_hit(addr) ||
-               ((addr >= ADDR_COUNTERS) && (addr < ADDR_COUNTERS + WORD_ADDR_W'(COUNTERS)));
+            ((addr >= ADDR_COUNTERS) && (addr < ADDR_COUNTERS + WORD_ADDR_W'(COUNTERS)));
       end
     endcase
   endfunction
 
   // Apply the byte strobes to a register's present value
-  function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old_value,
-                                              logic [WORD_W-1:0] data, logic [WORD_W-1:0] mask);
+  function automatic logic [WORD_W-1:0] merge(logic [WORD_W-1:0] old_value, logic [WORD_W-1:0] data,
+                                              logic [WORD_W-1:0] mask);
     return (old_value & ~mask) | (data & mask);
   endfunction
 
@@ -236,7 +236,9 @@ module ty_fps_regs
                  i_busy;
 
   // Job registers
-  assign mode_word = merge(mode_read(job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride), write_data, write_mask);
+  assign mode_word = merge(
+      mode_read(job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride), write_data, write_mask
+  );
 
   always_comb begin
     job_nxt = job_r;
@@ -433,7 +435,7 @@ module ty_fps_regs
   assign read_resp = read_mapped ? LITE_OKAY : LITE_SLVERR;
 
   // Control outputs
-  assign o_job   = job_r;
+  assign o_job = job_r;
   assign o_start = start;
   assign o_abort = abort;
 

@@ -64,91 +64,91 @@ module ty_fps_top
 );
 
   // Job control and status
-  job_t                                  job;
-  logic                                  start;
-  logic                                  abort;
-  logic                                  busy;
-  phase_e                                phase;
-  logic                                  job_end;
-  err_e                                  job_error;
-  logic                                  job_aborted;
-  result_t                               result;
-  logic                                  stop;
-  cnt_evt_t                              cnt_evt;
+  job_t                                            job;
+  logic                                            start;
+  logic                                            abort;
+  logic                                            busy;
+  phase_e                                          phase;
+  logic                                            job_end;
+  err_e                                            job_error;
+  logic                                            job_aborted;
+  result_t                                         result;
+  logic                                            stop;
+  cnt_evt_t                                        cnt_evt;
 
   // Unit handshakes with control
-  logic                                  rd_start;
-  logic                                  rd_idle;
-  logic                                  rd_error;
-  logic                                  rd_beat;
-  logic                                  vox_start;
-  logic                                  vox_done;
-  logic                                  vox_full;
-  logic                                  clearing;
-  logic                 [  SLOT_W:0]     voxels;
-  logic                 [SLOT_W-1:0]     start_slot;
-  logic                                  vox_stall;
-  logic                                  acc_idle;
-  logic                                  acc_stall;
-  logic                                  finish_start;
-  logic                                  finish_done;
-  logic                                  smp_start;
-  logic                 [  SLOT_W:0]     smp_entries;
-  logic                 [  SLOT_W:0]     smp_count;
-  logic                 [SLOT_W-1:0]     smp_first;
-  logic                                  smp_done;
-  logic                                  smp_idle;
-  logic                                  wr_idle;
-  logic                                  wr_error;
-  logic                                  wr_beat;
-  logic                 [SLOT_W-1:0]     capture_index;
+  logic                                            rd_start;
+  logic                                            rd_idle;
+  logic                                            rd_error;
+  logic                                            rd_beat;
+  logic                                            vox_start;
+  logic                                            vox_done;
+  logic                                            vox_full;
+  logic                                            clearing;
+  logic       [        SLOT_W:0]                   voxels;
+  logic       [      SLOT_W-1:0]                   start_slot;
+  logic                                            vox_stall;
+  logic                                            acc_idle;
+  logic                                            acc_stall;
+  logic                                            finish_start;
+  logic                                            finish_done;
+  logic                                            smp_start;
+  logic       [        SLOT_W:0]                   smp_entries;
+  logic       [        SLOT_W:0]                   smp_count;
+  logic       [      SLOT_W-1:0]                   smp_first;
+  logic                                            smp_done;
+  logic                                            smp_idle;
+  logic                                            wr_idle;
+  logic                                            wr_error;
+  logic                                            wr_beat;
+  logic       [      SLOT_W-1:0]                   capture_index;
 
   // Input points
-  logic                                  pair_valid;
-  logic                                  pair_ready;
-  pair_t                                 pair;
-  logic                                  vox_in_valid;
-  logic                                  vox_in_ready;
-  logic                                  load_valid;
-  logic                                  load_ready;
-  logic                                  sample_mode;
+  logic                                            pair_valid;
+  logic                                            pair_ready;
+  pair_t                                           pair;
+  logic                                            vox_in_valid;
+  logic                                            vox_in_ready;
+  logic                                            load_valid;
+  logic                                            load_ready;
+  logic                                            sample_mode;
 
   // Voxel pass to accumulation
-  logic                                  vpt_valid;
-  logic                                  vpt_ready;
-  vox_point_t                            vpt;
+  logic                                            vpt_valid;
+  logic                                            vpt_ready;
+  vox_point_t                                      vpt;
 
   // Point store ports
-  logic                                  acc_rd_en;
-  logic                 [STORE_BANK_W-1:0] acc_rd_bank;
-  logic                 [STORE_ROW_W-1:0] acc_rd_row;
-  logic                 [STORE_WORD_W-1:0] acc_rdata;
-  logic                                  acc_wr_en;
-  logic                 [STORE_BANK_W-1:0] acc_wr_bank;
-  logic                 [STORE_ROW_W-1:0] acc_wr_row;
-  logic                 [STORE_WORD_W-1:0] acc_wdata;
-  logic                                  app_valid;
-  logic                                  app_ready;
-  append_t                               app;
-  logic                                  fin_app_valid;
-  logic                                  fin_app_ready;
-  append_t                               fin_app;
-  append_t                               load_app;
-  logic                                  wide_rd_en;
-  logic                 [STORE_ROW_W-1:0] wide_rd_row;
-  logic [STORE_BANKS-1:0][STORE_WORD_W-1:0] wide_rdata;
-  logic                 [STORE_BANKS-1:0] wide_wr_en;
-  logic                 [STORE_ROW_W-1:0] wide_wr_row;
-  logic [STORE_BANKS-1:0][STORE_WORD_W-1:0] wide_wdata;
-  point_t                                start_point;
+  logic                                            acc_rd_en;
+  logic       [STORE_BANK_W-1:0]                   acc_rd_bank;
+  logic       [ STORE_ROW_W-1:0]                   acc_rd_row;
+  logic       [STORE_WORD_W-1:0]                   acc_rdata;
+  logic                                            acc_wr_en;
+  logic       [STORE_BANK_W-1:0]                   acc_wr_bank;
+  logic       [ STORE_ROW_W-1:0]                   acc_wr_row;
+  logic       [STORE_WORD_W-1:0]                   acc_wdata;
+  logic                                            app_valid;
+  logic                                            app_ready;
+  append_t                                         app;
+  logic                                            fin_app_valid;
+  logic                                            fin_app_ready;
+  append_t                                         fin_app;
+  append_t                                         load_app;
+  logic                                            wide_rd_en;
+  logic       [ STORE_ROW_W-1:0]                   wide_rd_row;
+  logic       [ STORE_BANKS-1:0][STORE_WORD_W-1:0] wide_rdata;
+  logic       [ STORE_BANKS-1:0]                   wide_wr_en;
+  logic       [ STORE_ROW_W-1:0]                   wide_wr_row;
+  logic       [ STORE_BANKS-1:0][STORE_WORD_W-1:0] wide_wdata;
+  point_t                                          start_point;
 
   // Records
-  logic                                  vrec_valid;
-  logic                                  vrec_ready;
-  rec_t                                  vrec;
-  logic                                  srec_valid;
-  logic                                  srec_ready;
-  rec_t                                  srec;
+  logic                                            vrec_valid;
+  logic                                            vrec_ready;
+  rec_t                                            vrec;
+  logic                                            srec_valid;
+  logic                                            srec_ready;
+  rec_t                                            srec;
 
   // Registers
   ty_fps_regs u_regs (
@@ -227,8 +227,8 @@ module ty_fps_top
                              2'(pair.valid[0]) + 2'(pair.valid[1]) : 2'd0;
   assign cnt_evt.vox_stall = vox_stall;
   assign cnt_evt.acc_stall = acc_stall;
-  assign cnt_evt.rd_beat   = rd_beat;
-  assign cnt_evt.wr_beat   = wr_beat;
+  assign cnt_evt.rd_beat = rd_beat;
+  assign cnt_evt.wr_beat = wr_beat;
 
   // Input reader
   ty_fps_rd u_rd (
@@ -261,14 +261,14 @@ module ty_fps_top
   );
 
   // Route points to the voxel pass, or straight to the store in SAMPLE mode
-  assign sample_mode  = (job.mode == MODE_SAMPLE);
+  assign sample_mode = (job.mode == MODE_SAMPLE);
   assign vox_in_valid = pair_valid && !sample_mode;
-  assign load_valid   = pair_valid && sample_mode;
-  assign pair_ready   = sample_mode ? load_ready : vox_in_ready;
+  assign load_valid = pair_valid && sample_mode;
+  assign pair_ready = sample_mode ? load_ready : vox_in_ready;
 
   assign load_app.valid = pair.valid;
   assign load_app.point = pair.point;
-  assign load_app.last  = pair.last;
+  assign load_app.last = pair.last;
 
   // Voxel pass
   ty_fps_vox u_vox (

@@ -77,36 +77,36 @@ module ty_fps_wr
   logic                      buf_valid;
   logic                      buf_pop;
   logic                      buf_flush;
-  logic     [REC_W-1:0]      buf_data;
-  logic     [BUF_CNT_W-1:0]  buf_count;
-  logic     [BUF_CNT_W-1:0]  waiting_r;
-  logic     [BUF_CNT_W-1:0]  unsent_r;
+  logic      [    REC_W-1:0] buf_data;
+  logic      [BUF_CNT_W-1:0] buf_count;
+  logic      [BUF_CNT_W-1:0] waiting_r;
+  logic      [BUF_CNT_W-1:0] unsent_r;
   logic                      last_waiting_r;
   rec_kind_e                 kind_r;
   logic                      drop_r;
 
   // Burst size and the AW register
-  logic     [PTR_W-1:0]      vox_ptr_r;
-  logic     [PTR_W-1:0]      smp_ptr_r;
-  logic     [PTR_W-1:0]      ptr;
-  logic     [BURST_N_W-1:0]  to_page;
-  logic     [BURST_N_W-1:0]  burst_n;
+  logic      [    PTR_W-1:0] vox_ptr_r;
+  logic      [    PTR_W-1:0] smp_ptr_r;
+  logic      [    PTR_W-1:0] ptr;
+  logic      [BURST_N_W-1:0] to_page;
+  logic      [BURST_N_W-1:0] burst_n;
   logic                      burst_full;
   logic                      error_in;
   logic                      issue;
   logic                      aw_valid_r;
   rec_kind_e                 aw_kind_r;
   logic                      advance_r;
-  logic     [PTR_W-1:0]      aw_ptr_r;
-  logic     [BURST_N_W-1:0]  aw_beats_r;
+  logic      [    PTR_W-1:0] aw_ptr_r;
+  logic      [BURST_N_W-1:0] aw_beats_r;
   logic                      aw_fire;
-  logic     [OUT_CNT_W-1:0]  outstanding_r;
+  logic      [OUT_CNT_W-1:0] outstanding_r;
 
   // W beats
   logic                      w_queue_ready;
   logic                      w_queue_valid;
-  logic     [BURST_N_W-1:0]  w_queue_beats;
-  logic     [BURST_N_W-1:0]  w_count_r;
+  logic      [BURST_N_W-1:0] w_queue_beats;
+  logic      [BURST_N_W-1:0] w_count_r;
   logic                      beat_valid;
   logic                      beat_ready;
   logic                      beat_fire;
@@ -116,17 +116,17 @@ module ty_fps_wr
 
   // Responses
   logic                      b_valid_r;
-  logic     [1:0]            b_resp_r;
+  logic      [          1:0] b_resp_r;
   logic                      b_error;
 
   // Take one record stream at a time; the two are never valid together
   assign in_valid = i_vrec_valid || i_srec_valid;
-  assign in_rec   = i_vrec_valid ? i_vrec : i_srec;
-  assign in_kind  = i_vrec_valid ? REC_VOXEL : REC_SAMPLE;
+  assign in_rec = i_vrec_valid ? i_vrec : i_srec;
+  assign in_kind = i_vrec_valid ? REC_VOXEL : REC_SAMPLE;
 
   // Hold the next record back while a closing one waits, so a burst never spans two arrays
   assign dropping = i_stop || drop_r;
-  assign accept   = buf_ready && !last_waiting_r;
+  assign accept = buf_ready && !last_waiting_r;
   assign buf_push = in_valid && accept && !dropping;
 
   assign o_vrec_ready = (dropping || accept) && i_rst_n;
@@ -316,7 +316,7 @@ module ty_fps_wr
   assign o_idle  = (buf_count == '0) && !aw_valid_r && (outstanding_r == '0) && !b_valid_r &&
                    !w_out_valid;
   assign o_error = b_error;
-  assign o_beat  = o_m_axi_wvalid && i_m_axi_wready;
+  assign o_beat = o_m_axi_wvalid && i_m_axi_wready;
 
 `ifndef SYNTHESIS
   // W beats sent of the burst at the head
@@ -329,12 +329,18 @@ module ty_fps_wr
 
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(o_m_axi_awaddr) &&
-                                               $stable(o_m_axi_awlen));
+      o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
+      o_m_axi_awaddr
+  ) && $stable(
+      o_m_axi_awlen
+  ));
   a_w_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(o_m_axi_wdata) &&
-                                             $stable(o_m_axi_wlast));
+      o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
+      o_m_axi_wdata
+  ) && $stable(
+      o_m_axi_wlast
+  ));
   a_aw_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_axi_awvalid |-> 32'(o_m_axi_awlen) < AXI_MAX_BEATS);

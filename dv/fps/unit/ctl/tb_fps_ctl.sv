@@ -41,33 +41,33 @@ module tb_fps_ctl;
   logic                     irq;
 
   // Memory master
-  logic                  m_arvalid;
-  logic                  m_arready;
-  logic [  AXI_ID_W-1:0] m_arid;
-  logic [AXI_ADDR_W-1:0] m_araddr;
-  logic [ AXI_LEN_W-1:0] m_arlen;
-  logic [           2:0] m_arsize;
-  logic [           1:0] m_arburst;
-  logic                  m_rvalid = 1'b0;
-  logic                  m_rready;
-  logic [AXI_DATA_W-1:0] m_rdata = '0;
-  logic [           1:0] m_rresp = '0;
-  logic                  m_rlast = 1'b0;
-  logic                  m_awvalid;
-  logic                  m_awready;
-  logic [  AXI_ID_W-1:0] m_awid;
-  logic [AXI_ADDR_W-1:0] m_awaddr;
-  logic [ AXI_LEN_W-1:0] m_awlen;
-  logic [           2:0] m_awsize;
-  logic [           1:0] m_awburst;
-  logic                  m_wvalid;
-  logic                  m_wready;
-  logic [AXI_DATA_W-1:0] m_wdata;
-  logic [AXI_STRB_W-1:0] m_wstrb;
-  logic                  m_wlast;
-  logic                  m_bvalid = 1'b0;
-  logic                  m_bready;
-  logic [           1:0] m_bresp = '0;
+  logic                     m_arvalid;
+  logic                     m_arready;
+  logic [     AXI_ID_W-1:0] m_arid;
+  logic [   AXI_ADDR_W-1:0] m_araddr;
+  logic [    AXI_LEN_W-1:0] m_arlen;
+  logic [              2:0] m_arsize;
+  logic [              1:0] m_arburst;
+  logic                     m_rvalid = 1'b0;
+  logic                     m_rready;
+  logic [   AXI_DATA_W-1:0] m_rdata = '0;
+  logic [              1:0] m_rresp = '0;
+  logic                     m_rlast = 1'b0;
+  logic                     m_awvalid;
+  logic                     m_awready;
+  logic [     AXI_ID_W-1:0] m_awid;
+  logic [   AXI_ADDR_W-1:0] m_awaddr;
+  logic [    AXI_LEN_W-1:0] m_awlen;
+  logic [              2:0] m_awsize;
+  logic [              1:0] m_awburst;
+  logic                     m_wvalid;
+  logic                     m_wready;
+  logic [   AXI_DATA_W-1:0] m_wdata;
+  logic [   AXI_STRB_W-1:0] m_wstrb;
+  logic                     m_wlast;
+  logic                     m_bvalid = 1'b0;
+  logic                     m_bready;
+  logic [              1:0] m_bresp = '0;
 
   ty_fps_top u_dut (
       .i_clk           (clk),
@@ -132,18 +132,18 @@ module tb_fps_ctl;
     longint unsigned due;
   } burst_t;
 
-  burst_t          rd_queue[$];
-  burst_t          wr_queue[$];
-  longint unsigned b_due[$];
-  logic [1:0]      b_resp_queue[$];
-  int unsigned     rd_outstanding = 0;
-  int unsigned     wr_outstanding = 0;
-  int unsigned     ar_count = 0;
-  int unsigned     aw_count = 0;
-  int unsigned     w_beats = 0;
-  bit              rd_fail = 0;
-  bit              wr_fail = 0;
-  int unsigned     ready_pct = 70;
+  burst_t                rd_queue           [$];
+  burst_t                wr_queue           [$];
+  longint unsigned       b_due              [$];
+  logic            [1:0] b_resp_queue       [$];
+  int unsigned           rd_outstanding = 0;
+  int unsigned           wr_outstanding = 0;
+  int unsigned           ar_count = 0;
+  int unsigned           aw_count = 0;
+  int unsigned           w_beats = 0;
+  bit                    rd_fail = 0;
+  bit                    wr_fail = 0;
+  int unsigned           ready_pct = 70;
 
   function automatic bit chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -335,7 +335,7 @@ module tb_fps_ctl;
 
   task automatic wait_idle(input int unsigned limit);
     logic [31:0] data;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
     int unsigned polls = 0;
     do begin
       reg_read(REG_STATUS, data, resp);
@@ -350,7 +350,7 @@ module tb_fps_ctl;
 
   task automatic wait_clear(input int unsigned limit);
     logic [31:0] data;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
     int unsigned polls = 0;
     do begin
       reg_read(REG_STATUS, data, resp);
@@ -366,10 +366,10 @@ module tb_fps_ctl;
   // Points and jobs
   function automatic void put_point(longint unsigned base, int unsigned stride, int unsigned index,
                                     int x, int y, int z);
-    longint unsigned addr = base + stride * index;
-    longint unsigned word = addr & ~64'hF;
-    int unsigned     byte_lsb = 8 * int'(addr % 16);
-    logic [AXI_DATA_W-1:0] data = mem.exists(word) ? mem[word] : '0;
+    longint unsigned                  addr = base + stride * index;
+    longint unsigned                  word = addr & ~64'hF;
+    int unsigned                      byte_lsb = 8 * int'(addr % 16);
+    logic            [AXI_DATA_W-1:0] data = mem.exists(word) ? mem[word] : '0;
     data[byte_lsb+:48] = {16'(z), 16'(y), 16'(x)};
     mem[word] = data;
   endfunction
@@ -397,8 +397,8 @@ module tb_fps_ctl;
   task automatic expect_record(input longint unsigned addr, input logic [127:0] value,
                                input string what);
     if (!mem.exists(addr) || mem[addr] !== value) begin
-      $error("FAIL %s: record at %h is %h, expected %h", what, addr,
-             mem.exists(addr) ? mem[addr] : 'x, value);
+      $error("FAIL %s: record at %h is %h, expected %h", what, addr, mem.exists(addr
+             ) ? mem[addr] : 'x, value);
       errors++;
     end
   endtask
@@ -543,7 +543,7 @@ module tb_fps_ctl;
 
     // A read error ends the job with no record written
     $display("tb_fps_ctl: read error");
-    rd_fail = 1;
+    rd_fail   = 1;
     aw_before = aw_count;
     set_job(0, 0, 0, 8, 5, 0, 0);
     write_ok(REG_CTRL, 1);
