@@ -327,36 +327,19 @@ module tb_ty_fps_vox;
     start <= 1'b0;
     limit = cycle + longint'(n) * 4 + WATCHDOG_SLACK;
 
+    // Feed the pairs in the background until the pass ends
     fork
-      begin : feed
-        drive(stride16, gap_pct);
-      end
-      begin : watch
-        while (!ended) begin
-          @(negedge clk);
-          if (cycle > limit) begin
-            fail("watchdog: the pass did not end");
-            ended = 1'b1;
-          end else if (stop_after >= 0 && out_count >= stop_after) begin
-            ended = 1'b1;
-          end else if (done_pulses > 0 || full_pulses > 0) begin
-            ended = 1'b1;
-          end
-        end
-      end
-    join_any
-    if (!ended) begin
-      // Every pair is in; wait for the pass itself
-      while (!ended) begin
-        @(negedge clk);
-        if (cycle > limit) begin
-          fail("watchdog: the pass did not end");
-          ended = 1'b1;
-        end else if (stop_after >= 0 && out_count >= stop_after) begin
-          ended = 1'b1;
-        end else if (done_pulses > 0 || full_pulses > 0) begin
-          ended = 1'b1;
-        end
+      drive(stride16, gap_pct);
+    join_none
+    while (!ended) begin
+      @(negedge clk);
+      if (cycle > limit) begin
+        fail("watchdog: the pass did not end");
+        ended = 1'b1;
+      end else if (stop_after >= 0 && out_count >= stop_after) begin
+        ended = 1'b1;
+      end else if (done_pulses > 0 || full_pulses > 0) begin
+        ended = 1'b1;
       end
     end
 
