@@ -80,7 +80,8 @@ package ty_fps_pkg;
     point_t                              point;
   } fps_entry_t;
 
-  // Accumulation entry in MEAN mode; FIRST mode keeps the first point in the low bits of sum_x
+  // Accumulation entry in MEAN mode; FIRST mode keeps the count in the same place and the first
+  // point in bits 47:0
   typedef struct packed {
     logic [COUNT_W-1:0] count;
     logic [SUM_W-1:0]   sum_z;
