@@ -111,6 +111,10 @@ test-fps-unit:
 	  echo "unit: $$runner"; python3 $$runner -j $(JOBS) || status=1; \
 	done; exit $$status
 
+# Top-level tests of Tychy-FPS
+test-fps-top:
+	python3 dv/fps/run_tests.py -j $(JOBS)
+
 # Formal proofs and the simulation of their harnesses
 formal:
 	python3 dv/formal/run_formal.py -j $(JOBS)

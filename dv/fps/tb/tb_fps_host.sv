@@ -219,6 +219,10 @@ module tb_fps_host #(
     u_axil.write(addr, data, strb, resp, hs_cycle, b_cycle, aborted, problem);
     if (problem != "") fail(problem);
     if (aborted) return;
+    if (b_cycle != hs_cycle + 1) begin
+      fail($sformatf("register port: bvalid of write %03h rose %0d cycles after it was taken",
+                     addr, b_cycle - hs_cycle));
+    end
     last_hs_cycle = hs_cycle;
     if (regs_fd != 0) begin
       $fdisplay(regs_fd, "W %0d %03h %08h %01h %0d %0d %0d", job_index, addr, data, strb, resp,
