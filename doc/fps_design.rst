@@ -134,6 +134,13 @@ Memories
    * - First-index array
      - 16,384 x 20 bits
      - fakeram7_2048x39 macros through ``ty_ram_sp``
+   * - Reader landing buffer
+     - 128 x 96 bits
+     - Four fakeregfile_64x64 through ``ty_ram_2p`` (``ty_fifo_2p``). A
+       word holds the two points of a beat
+   * - Writer record buffer
+     - 32 x 128 bits
+     - Flops (``ty_fifo``), 4,096 bits
 
 Entry i of the store sits in bank i mod 32, row i / 64, and in the upper half
 of the row when bit 5 of i is set. A store entry holds either the sampling
@@ -295,6 +302,49 @@ The testbench counts cycles from ``smp_start`` to ``smp_done``, so record 0,
 which needs no iteration, lowers the figure for a small T. At T = 4 and
 C = 16,384 it takes 1,566 cycles, three iterations of 521 cycles and three
 more.
+
+Control, reader and writer
+--------------------------
+
+``ty_fps_regs`` decodes the register port behind ``ty_axil_slave`` and
+raises ``start`` and ``abort`` in the cycle of the CTRL write, so
+``ty_fps_ctl`` sets BUSY at the edge at which the write takes effect. The
+counter events are registered once, and a counter reads as its flops plus
+the registered events, so a read in the first cycle after BUSY falls sees
+the whole job. ``o_irq`` is registered from ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
+
+``ty_fps_ctl`` checks the job in the cycle after START, which reads phase 0.
+A job that fails a check ends in that cycle, so BUSY is 1 for one cycle. The
+other phases follow the interface specification. Each unit's done pulse is
+held in a flop until the phase moves on, which costs one cycle a phase. A
+phase that waits for an idle unit ignores it in the phase's first cycle,
+because a unit reports idle in the cycle of its start pulse. The drain holds
+``stop`` for at least one cycle, and ends when the reader, the writer, the
+accumulation unit and the lanes are all idle and no error arrives in that
+cycle. C, T and s_0 are registered on every cycle from sources that settle
+at least two cycles before the sampling phase.
+
+``ty_fps_rd`` issues a burst only when the landing buffer has a credit for
+each of its beats, so R never waits. The 128 credits cover eight bursts of
+16 beats, or 64 cycles of memory latency at one beat a cycle. A beat is
+registered, stripped to its one or two points and written to the landing
+buffer. The pair index and the last flag come from a count of delivered
+beats. On a stop or a non-OKAY beat the reader zeroes the beats left to
+request, keeps its head pair valid for one more cycle (the consumer takes it
+with ready high), and then flushes the buffer and discards every beat until
+the outstanding bursts have returned. A non-OKAY beat also blocks a request
+in its own cycle.
+
+``ty_fps_wr`` buffers up to 32 records and counts those not yet given to a
+burst. It issues a burst of 16 records, fewer at a 4 KiB boundary, or what
+waits once a record flagged last has arrived. It takes no record behind a
+record flagged last until that record is in a burst, so a burst never spans
+the voxel and sample arrays. The array address advances in the cycle after
+the issue, from the registered burst length. W beats start only after their
+burst's AW has been taken. On a stop or a non-OKAY response the writer drops
+the records that no burst holds, sends the W beats of every issued burst and
+collects their responses.
 
 Changes from the architecture
 -----------------------------
