@@ -57,7 +57,7 @@ module ty_fps_ctl
   localparam logic [WORD_W-1:0] VOXEL_MAX_POINTS = WORD_W'(MAX_POINTS);
   localparam int unsigned ALIGN_W = $clog2(BEAT_BYTES);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_CHECK,
     ST_CLEAR,
@@ -120,7 +120,7 @@ module ty_fps_ctl
   assign sample_mode = (i_job.mode == MODE_SAMPLE);
   assign sampling = (i_job.mode == MODE_SAMPLE) || (i_job.mode == MODE_VOXEL_SAMPLE);
 
-  // Check the job; the registers hold it still from START to the end of the job
+  // Check the job, which the registers hold still until it ends
   assign bad_mode = (i_job.mode == MODE_RESERVED);
   assign bad_stride = (i_job.stride != 8'd8) && (i_job.stride != 8'd16);
   assign bad_count = (i_job.count == '0) || (i_job.count > VOXEL_MAX_POINTS) ||

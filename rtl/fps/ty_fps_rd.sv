@@ -197,7 +197,7 @@ module ty_fps_rd
     end
   end
 
-  // Land the beats; the credits leave room for every beat requested
+  // Land the beats, for which the credits always leave room
   assign land_push  = r_valid_r && !r_error && !drop_r && !i_stop;
   assign land_flush = drop_r || i_stop || i_start;
 

@@ -119,7 +119,7 @@ module ty_fps_wr
   logic      [          1:0] b_resp_r;
   logic                      b_error;
 
-  // Take one record stream at a time; the two are never valid together
+  // Take one record stream at a time, since the two are never valid together
   assign in_valid = i_vrec_valid || i_srec_valid;
   assign in_rec = i_vrec_valid ? i_vrec : i_srec;
   assign in_kind = i_vrec_valid ? REC_VOXEL : REC_SAMPLE;
