@@ -53,7 +53,10 @@ class Checker:
         self.expect = json.loads((self.dir / "expect.json").read_text())["jobs"]
         self.dumps = {}
         self.reg_writes = []
+        self.status_reads = defaultdict(list)
         for words in self.lines("regs.txt"):
+            if words[0] == "R" and int(words[2], 16) == REG["STATUS"]:
+                self.status_reads[int(words[1])].append((int(words[5]), int(words[3], 16)))
             if words[0] == "J":
                 values = [int(w, 16) for w in words[2:18]]
                 self.dumps[int(words[1])] = {
@@ -254,6 +257,57 @@ class Checker:
             self.error(f"job {index}: CNT_CLEAR_WAIT {got}, expected {want} within "
                        f"{CLEAR_SLACK} (clear from cycle {release}, START in {start})")
 
+    def check_phases(self, job):
+        """STATUS reads during the job show the mode's phases in order, and DRAIN only at the
+        end of a job that is cut."""
+        index = job["index"]
+        order = {0: [1, 2, 3, 5], 1: [2, 4, 5], 2: [1, 2, 3, 4, 5]}.get(job["fields"]["mode"], [])
+        order = order + [6]
+        last = -1
+        for cycle, status in self.status_reads[index]:
+            if not status & 1:
+                continue
+            phase = (status >> 4) & 0x7
+            if phase not in order:
+                self.error(f"job {index}: STATUS {status:08x} in cycle {cycle} shows phase "
+                           f"{phase}, which mode {job['fields']['mode']} does not run")
+                return
+            if order.index(phase) < last:
+                self.error(f"job {index}: STATUS {status:08x} in cycle {cycle} goes back to "
+                           f"phase {phase}")
+                return
+            if phase == 6 and job["outcome"] == "done":
+                self.error(f"job {index}: a job that is done shows DRAIN in cycle {cycle}")
+                return
+            last = order.index(phase)
+
+    def check_clear_after_pass(self, job, dump):
+        """A voxel job that follows a voxel job waits for the clear that starts when the
+        earlier pass ends."""
+        index = job["index"]
+        if job["fields"]["mode"] not in (0, 2) or job["outcome"] != "done" or index == 0:
+            return
+        before = self.expect[index - 1]
+        if before["index"] != index - 1 or before["fields"]["mode"] not in (0, 2) \
+                or before["outcome"] != "done" or index - 1 not in self.dumps:
+            return
+        if any(before_start <= r[2] <= self.starts.get(index, 0)
+               for r in self.resets for before_start in [self.starts.get(index - 1, 0)]):
+            return
+        earlier = self.dumps[index - 1]
+        pass_end = earlier["start"] + 1 + earlier["counters"]["CNT_CLEAR_WAIT"] \
+            + earlier["counters"]["CNT_READ"]
+        want = pass_end + CLEAR_CYCLES - 1 - self.starts[index]
+        got = dump["counters"]["CNT_CLEAR_WAIT"]
+        print(f"job {index}: clear wait {got} after the pass of job {index - 1}, {want} expected",
+              flush=True)
+        if want < -CLEAR_SLACK and got != 0:
+            self.error(f"job {index}: CNT_CLEAR_WAIT {got} though the clear after job "
+                       f"{index - 1} ended about {-want} cycles before START")
+        elif want > CLEAR_SLACK and abs(got - want) > CLEAR_SLACK:
+            self.error(f"job {index}: CNT_CLEAR_WAIT {got}, expected {want} within "
+                       f"{CLEAR_SLACK} for the clear after the pass of job {index - 1}")
+
     def check_targets(self, job, dump):
         index = job["index"]
         fields = job["fields"]
@@ -402,6 +456,8 @@ class Checker:
             if dump is None:
                 continue
             self.check_clear_wait(job, dump)
+            self.check_clear_after_pass(job, dump)
+            self.check_phases(job)
             if job["outcome"] == "done":
                 if job["independent"]:
                     self.check_independent(job)

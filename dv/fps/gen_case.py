@@ -231,6 +231,7 @@ class Case:
         self.steps = []
         self.points = None
         self.job_count = 0
+        self.outputs = []
 
     def add(self, *words):
         self.script.append(" ".join(str(w) for w in words))
@@ -295,6 +296,18 @@ class Case:
             self.lay_points(points[:max(1, n)] if n <= len(points) else points, in_addr, stride)
         valid_points = points[:n] if 0 < n <= len(points) else points
         expect = model_expect(self.model, valid_points, fields)
+        # Refuse an input that overlaps records an earlier job writes, which the model
+        # would not see
+        low = fields["in_addr"]
+        high = low + n * stride
+        for out_low, out_high, owner in self.outputs:
+            if low < out_high and out_low < high:
+                raise SystemExit(f"gen_case: the input of job {index} overlaps the records of "
+                                 f"job {owner}")
+        self.outputs.append((fields["vox_addr"], fields["vox_addr"] + 16 * expect["voxels"],
+                             index))
+        self.outputs.append((fields["smp_addr"], fields["smp_addr"] + 16 * expect["samples"],
+                             index))
         mode_word = (fields["mode"] | fields["mean"] << 4 | fields["edge"] << 8
                      | (stride & 0xFF) << 16)
 
@@ -348,7 +361,10 @@ class Case:
         if spec.get("after_clear"):
             # Let the table clear end first, so the job's own clear wait is zero
             self.add("wait_cycles", CLEAR_CYCLES + 16)
-        self.add("start")
+        if spec.get("start_ctrl"):
+            self.add("start_ctrl", hx(spec["start_ctrl"]))
+        else:
+            self.add("start")
 
         # Run the plan
         if outcome == "bad_job":
@@ -472,6 +488,24 @@ class Case:
                        wait="race", race_delay=round_number % 3)
             self.step_job(job)
 
+    def step_random(self, spec):
+        """Jobs with every field drawn at random over small scenes."""
+        kinds = ["sweep", "ground", "boxes", "cluster", "uniform", "identical", "corners"]
+        for _ in range(spec.get("jobs", 10)):
+            rng = self.rng
+            n = int(rng.integers(1, spec.get("max_points", 3000) + 1))
+            kind = kinds[int(rng.integers(0, len(kinds)))]
+            scene = {"kind": kind, "points": n}
+            if kind == "uniform":
+                span = int(rng.choice([16, 256, 4096, 32767]))
+                scene.update(low=-span, high=span)
+            mode = ["VOXEL", "SAMPLE", "VOXEL_SAMPLE"][int(rng.integers(0, 3))]
+            self.step_job({
+                "mode": mode, "scene": scene, "mean": int(rng.integers(0, 2)),
+                "edge": int(rng.integers(0, 16)), "stride": int(rng.choice([8, 16])),
+                "start": "random", "samples": int(rng.integers(1, min(n, 400) + 1)),
+            })
+
     def build(self, out):
         self.out = out
         self.after_reset = True
@@ -487,8 +521,17 @@ class Case:
                 self.step_abort_idle(spec)
             elif kind == "race":
                 self.step_race(spec)
+            elif kind == "random":
+                self.step_random(spec)
             elif kind == "wait":
                 self.add("wait_cycles", spec["cycles"])
+            elif kind == "read":
+                self.read(spec["reg"], spec["value"], spec.get("mask", 0xFFFF_FFFF))
+            elif kind == "read_reset":
+                # A read a given number of cycles after the reset, with fixed timing
+                name = spec["reg"]
+                self.add("read_reset", spec["offset"], hx(REG[name]), hx(spec["value"]),
+                         hx(spec.get("mask", 0xFFFF_FFFF)), OKAY)
             else:
                 raise ValueError(f"unknown step '{kind}'")
             print(f"step {kind}: {len(self.script)} commands, {len(self.jobs)} jobs", flush=True)

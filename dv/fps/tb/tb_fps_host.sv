@@ -54,6 +54,7 @@ module tb_fps_host #(
   int unsigned     reset_count;
   longint unsigned start_cycle;
   longint unsigned last_hs_cycle;
+  longint unsigned reset_release;
   logic            irq_q;
   bit              irq_seen;
 
@@ -130,6 +131,8 @@ module tb_fps_host #(
       "read":          args = 4;
       "read_at":       args = 5;
       "start":         args = 0;
+      "start_ctrl":    args = 1;
+      "read_reset":    args = 5;
       "wait_idle":     args = 1;
       "wait_irq":      args = 1;
       "wait_phase":    args = 2;
@@ -254,6 +257,7 @@ module tb_fps_host #(
     repeat (cycles) @(posedge i_clk);
     in_reset = 1'b0;
     o_rst_n <= 1'b1;
+    reset_release = cycle + 1;
     u_axil.reset_end();
     event_line($sformatf("reset %0d %0d %0d", job_index, first, cycle + 1));
     log_line($sformatf("HOST reset in cycles %0d to %0d", first, cycle));
@@ -393,9 +397,12 @@ module tb_fps_host #(
                            u_axil.resp_name(num(words[4]))));
           end
         end
-        "read_at": begin
-          // A read presented a given number of cycles after the last write was taken
-          while (cycle < last_hs_cycle + num(words[1])) @(posedge i_clk);
+        "read_at", "read_reset": begin
+          // A read presented a given number of cycles after the last write was taken, or
+          // after the first cycle out of reset
+          longint unsigned base;
+          base = words[0] == "read_at" ? last_hs_cycle : reset_release;
+          while (cycle < base + num(words[1])) @(posedge i_clk);
           u_axil.set_fixed(1'b1);
           reg_read(num(words[2]), data, resp, ar_cycle, aborted);
           u_axil.set_fixed(1'b0);
@@ -405,8 +412,9 @@ module tb_fps_host #(
                            num(words[3]), num(words[4])));
           end
         end
-        "start": begin
-          reg_write(REG_CTRL, 32'h1, '1, resp, hs_cycle, aborted);
+        "start", "start_ctrl": begin
+          data = words[0] == "start" ? 32'h1 : DATA_W'(num(words[1]));
+          reg_write(REG_CTRL, data, '1, resp, hs_cycle, aborted);
           if (!aborted && resp != OKAY) fail($sformatf("%s: START answered %0d", where, resp));
           start_cycle = hs_cycle;
           event_line($sformatf("start %0d %0d", job_index, hs_cycle));
