@@ -76,11 +76,17 @@ class Checker:
             self.bursts[int(words[1])].append((words[0], int(words[2]), int(words[3], 16),
                                                int(words[4]), int(words[5]), int(words[6])))
         self.starts = {}
+        self.ref_done = []
+        self.abort_at = {}
         self.resets = []
         self.irq = defaultdict(list)
         for words in self.lines("events.txt"):
             if words[0] == "start":
                 self.starts[int(words[1])] = int(words[2])
+            elif words[0] == "ref_done":
+                self.ref_done.append((int(words[1]), int(words[2])))
+            elif words[0] == "abort_at":
+                self.abort_at[int(words[1])] = (int(words[2]), int(words[3]))
             elif words[0] == "reset":
                 self.resets.append((int(words[1]), int(words[2]), int(words[3])))
             elif words[0] == "irq":
@@ -176,20 +182,16 @@ class Checker:
         done = job["outcome"] == "done"
         status = dump["status"] & STATUS_MASK
         code = job["code"]
-        irq_choices = None
         if job["error_in_drain"] and any(b[0] in ("AR", "AW") and b[4] != 0
                                          for b in self.bursts[index]):
             # An error response to a burst issued before the abort is reported too
             code = job["error_in_drain"]
-            irq_choices = (0x0, 0x2)
         want_status = (code << 8) | (0x4 if job["aborted"] else 0)
         if status != want_status:
             self.error(f"job {index}: STATUS {dump['status']:08x}, expected {want_status:08x} "
                        f"under mask {STATUS_MASK:03x}")
         if job["wait"] != "race":
             want_irq = 0x1 if done else 0x2 if code else 0x0
-            if irq_choices and dump["irq"] in irq_choices:
-                want_irq = dump["irq"]
             if dump["irq"] != want_irq:
                 self.error(f"job {index}: IRQ_STATUS {dump['irq']:x}, expected {want_irq:x}")
         voxels = expect["voxels"] if done and mode in (0, 2) else 0
@@ -208,7 +210,9 @@ class Checker:
         else:
             exact = {"CNT_RD_BEATS": read_beats, "CNT_WR_BEATS": write_beats}
         if job["outcome"] == "bad_job":
-            exact.update({"CNT_POINTS": 0, "CNT_READ": 0, "CNT_FINISH": 0, "CNT_SAMPLE": 0})
+            exact.update({name: 0 for name in COUNTERS})
+        elif not done and counters["CNT_POINTS"] > fields["count"]:
+            self.error(f"job {index}: CNT_POINTS {counters['CNT_POINTS']} above N")
         if mode == 1:
             exact.update({"CNT_CLEAR_WAIT": 0, "CNT_FINISH": 0, "CNT_VOX_STALL": 0})
         if mode == 0:
@@ -443,10 +447,37 @@ class Checker:
             out.append(data)
         return out
 
+    def settle_abort_race(self, job):
+        """Decide from the cycles whether an ABORT near the end must win. The job ends as
+        done at the edge the reference job's DONE offset gives; an ABORT taken before that
+        cycle aborts it, and one taken in it or later does nothing."""
+        index = job["index"]
+        refs = [offset for ref_index, offset in self.ref_done if ref_index < index]
+        if not refs or index not in self.abort_at or index not in self.starts:
+            self.error(f"job {index}: the ABORT race was not run")
+            job["outcome"] = "aborted"
+            return
+        end = self.starts[index] + refs[-1]
+        _, taken = self.abort_at[index]
+        if taken < end:
+            job["outcome"] = "aborted"
+            job["aborted"] = True
+        else:
+            job["outcome"] = "done"
+            rises = [cycle for level, cycle in self.irq[index] if level == 1]
+            if not rises or rises[0] != end + 2:
+                self.error(f"job {index}: DONE expected at the edge of cycle {end} as in the "
+                           f"reference job, interrupt rose in {rises[:1]}, so the race cannot "
+                           f"be judged")
+        print(f"job {index}: ABORT taken in cycle {taken}, {taken - end} from the end as "
+              f"done, so {job['outcome']}", flush=True)
+
     def run(self):
         self.load()
         print(f"{len(self.expect)} jobs, {len(self.dumps)} dumps", flush=True)
         for job in self.expect:
+            if job["outcome"] == "abort_race":
+                self.settle_abort_race(job)
             read_beats = self.check_reads(job)
             write_beats = self.check_writes(job)
             if job["outcome"] == "reset":

@@ -325,6 +325,8 @@ class Case:
                 else ERRORS["WRITE_ERROR"]
         aborted = "abort" in plan and plan["abort"].get("phase") != "DRAIN"
         error_in_drain = 0
+        if "abort_offset" in spec:
+            outcome = "abort_race"
         if aborted:
             outcome = "aborted"
             if "error" in plan:
@@ -380,6 +382,9 @@ class Case:
         if "abort" in plan:
             self.wait_point(plan["abort"])
             self.write("CTRL", 0x2)
+        if "abort_offset" in spec:
+            # Offsets are sent as +16 so the host's number stays unsigned
+            self.add("abort_at", spec["abort_offset"] + 16)
         if "reset" in plan:
             self.wait_point(plan["reset"])
             self.add("reset", plan["reset"].get("cycles", 3))
@@ -398,10 +403,13 @@ class Case:
         np.save(self.out / f"points_{index}.npy", valid_points.astype(np.int16))
         self.jobs.append({
             "index": index, "fields": fields, "mode_word": mode_word, "outcome": outcome,
-            "code": code, "aborted": aborted, "error_in_drain": error_in_drain, "wait": wait, "plan": plan,
+            "code": code, "aborted": aborted, "error_in_drain": error_in_drain, "wait": wait,
+            "plan": plan,
             "expect": expect, "targets": spec.get("targets", []),
             "independent": spec.get("independent", True), "after_reset": self.after_reset,
             "after_clear": bool(spec.get("after_clear", False)),
+            "race_ref": bool(spec.get("race_ref", False)),
+            "abort_offset": spec.get("abort_offset"),
         })
         self.after_reset = False
 
@@ -506,6 +514,20 @@ class Case:
                 "start": "random", "samples": int(rng.integers(1, min(n, 400) + 1)),
             })
 
+    def step_abort_race(self, spec):
+        """A reference job, then the same job with ABORT taken a few cycles before, in and
+        after the cycle in which it ends as done. The memory must answer with fixed delays,
+        so the jobs take the same cycles."""
+        job = dict(spec, wait="irq")
+        job.pop("do")
+        offsets = job.pop("offsets")
+        in_addr, vox_addr, smp_addr = self.addresses(job)
+        job.update(in_addr=in_addr, vox_addr=vox_addr, smp_addr=smp_addr)
+        self.step_job(dict(job, race_ref=True))
+        self.add("ref_done")
+        for offset in offsets:
+            self.step_job(dict(job, scene="same", abort_offset=offset))
+
     def build(self, out):
         self.out = out
         self.after_reset = True
@@ -521,6 +543,8 @@ class Case:
                 self.step_abort_idle(spec)
             elif kind == "race":
                 self.step_race(spec)
+            elif kind == "abort_race":
+                self.step_abort_race(spec)
             elif kind == "random":
                 self.step_random(spec)
             elif kind == "wait":

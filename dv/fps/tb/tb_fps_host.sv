@@ -57,6 +57,8 @@ module tb_fps_host #(
   longint unsigned reset_release;
   logic            irq_q;
   bit              irq_seen;
+  longint unsigned irq_rise;
+  longint          done_offset = -1;
 
   // Register port
   tb_axil_host #(
@@ -102,7 +104,10 @@ module tb_fps_host #(
   always @(posedge i_clk) begin
     if (!in_reset && i_irq !== irq_q) begin
       event_line($sformatf("irq %0d %0d %0d", job_index, i_irq, cycle));
-      if (i_irq) irq_seen = 1'b1;
+      if (i_irq) begin
+        irq_seen = 1'b1;
+        irq_rise = cycle;
+      end
     end
     irq_q <= in_reset ? 1'b0 : i_irq;
   end
@@ -145,6 +150,8 @@ module tb_fps_host #(
       "mem_error":     begin args = 3; text_arg = 1; end
       "race_w1c":      args = 2;
       "write_read":    args = 3;
+      "ref_done":      args = 0;
+      "abort_at":      args = 1;
       "end":           args = 0;
       default: return $sformatf("unknown command '%s'", words[0]);
     endcase
@@ -450,6 +457,27 @@ module tb_fps_host #(
           else wr_err_resp = 2'(num(words[3]));
         end
         "race_w1c": race_w1c(num(words[1]), num(words[2]), where);
+        "ref_done": begin
+          // The interrupt rises two cycles after the edge that sets DONE
+          if (irq_rise < start_cycle + 2) fail($sformatf("%s: no interrupt since START", where));
+          done_offset = longint'(irq_rise) - 2 - longint'(start_cycle);
+          event_line($sformatf("ref_done %0d %0d", job_index, done_offset));
+        end
+        "abort_at": begin
+          // ABORT taken a given number of cycles from the edge at which the reference job set
+          // DONE, counted from this job's START
+          longint target;
+          target = longint'(start_cycle) + done_offset + longint'(int'(num(words[1])) - 16);
+          if (done_offset < 0 || longint'(cycle) >= target - 1) begin
+            fail($sformatf("%s: cycle %0d is too late for an ABORT in cycle %0d", where, cycle,
+                           target));
+          end
+          while (longint'(cycle) < target - 1) @(posedge i_clk);
+          u_axil.set_fixed(1'b1);
+          reg_write(REG_CTRL, 32'h2, '1, resp, hs_cycle, aborted);
+          u_axil.set_fixed(1'b0);
+          event_line($sformatf("abort_at %0d %0d %0d", job_index, target, hs_cycle));
+        end
         "write_read": begin
           // A write and a read of one register presented in the same cycle to the idle slave
           logic [DATA_W-1:0] read_data;
