@@ -312,6 +312,32 @@ class Checker:
             self.error(f"job {index}: CNT_CLEAR_WAIT {got}, expected {want} within "
                        f"{CLEAR_SLACK} for the clear after the pass of job {index - 1}")
 
+    def check_error_phase(self, job, dump):
+        """The planned write error came back in the planned phase, by the phase counters."""
+        index = job["index"]
+        want = job["plan"].get("error", {}).get("phase")
+        if not want:
+            return
+        errors = [b for b in self.bursts[index] if b[0] == "B" and b[4] != 0]
+        if not errors:
+            self.error(f"job {index}: no error response was given, so the error test did not run")
+            return
+        cycle = errors[0][5]
+        counters = dump["counters"]
+        edge = dump["start"] + 1
+        spans = []
+        for name, phase in (("CNT_CLEAR_WAIT", "CLEAR"), ("CNT_READ", "READ"),
+                            ("CNT_FINISH", "FINISH"), ("CNT_SAMPLE", "SAMPLE"),
+                            ("CNT_FLUSH", "FLUSH")):
+            spans.append((edge, edge + counters[name], phase))
+            edge += counters[name]
+        found = [phase for low, high, phase in spans if low <= cycle < high]
+        near = any(abs(cycle - low) <= 2 or abs(cycle - high) <= 2 for low, high, _ in spans)
+        got = found[0] if found else "DRAIN"
+        print(f"job {index}: write error response in cycle {cycle}, phase {got}", flush=True)
+        if got != want and not near:
+            self.error(f"job {index}: the write error came back in phase {got}, not {want}")
+
     def check_targets(self, job, dump):
         index = job["index"]
         fields = job["fields"]
@@ -489,6 +515,7 @@ class Checker:
             self.check_clear_wait(job, dump)
             self.check_clear_after_pass(job, dump)
             self.check_phases(job)
+            self.check_error_phase(job, dump)
             if job["outcome"] == "done":
                 if job["independent"]:
                     self.check_independent(job)
