@@ -108,7 +108,15 @@ For every job the checker compares the following with the model.
   in the model's bounds after ``VOXEL_FULL``. Phases a mode does not run count
   zero, a job that is done has no drain cycles, and the phase counters add up
   to no more than the job's cycles. A voxel job started after a reset waits in
-  ``CLEAR`` until the 4,096-cycle clear ends, within 16 cycles.
+  ``CLEAR`` until the 4,096-cycle clear ends, within 16 cycles. A voxel job
+  that follows a voxel job waits, within 16 cycles, for the clear that starts
+  when the earlier pass ends, at the earlier job's START plus its
+  ``CNT_CLEAR_WAIT`` and ``CNT_READ``. A BAD_JOB leaves every counter at zero,
+  and a job cut short counts at most N points.
+* Phases. Every ``STATUS`` read while ``BUSY`` is set shows a phase of the
+  job's mode, in the mode's order, and ``DRAIN`` only in a job that is cut. A
+  planned write error must come back in its planned phase, found from the
+  phase counters.
 * Independent checks. For a job that is done, the voxel records must equal
   the NumPy grouping by unique key in count, first index and representative.
   The sample indices must equal fpsample's where its float32 distances are
@@ -116,8 +124,22 @@ For every job the checker compares the following with the model.
   iteration), and the float64 FPS's indices and distances elsewhere.
 
 A check that cannot run fails the test, for example when the model or the
-independent checks cannot be imported, a log is missing, or a planned abort
-or reset finds the job already ended.
+independent checks cannot be imported, a log is missing, a planned abort or
+reset finds the job already ended, a planned error is never given, or a race
+never meets its cycle. The case generator refuses a case in which a job's
+input overlaps the records of an earlier job, because the model would not see
+the records the block wrote over it.
+
+Two races are built from the interrupt, which rises two cycles after the
+edge that sets ``IRQ_STATUS``. In race_w1c the host clears DONE with
+back-to-back writes while a job ends, and the check requires that a write
+taken in the cycle DONE is set leaves it set, in at least one job. In
+abort_race a reference job gives the cycle in which the job ends as done, and
+the same job then runs again with ABORT taken from three cycles before to two
+cycles after that cycle. The memory answers with fixed delays, so the runs
+take the same cycles, and the check requires the same interrupt cycle in
+every run that ends as done. An ABORT taken before that cycle must abort the
+job, and one taken in it or later must leave it done.
 
 Writing a case
 --------------
@@ -140,9 +162,13 @@ order after the first reset.
    * - ``reset``
      - ``cycles`` and ``first``, the register read in the first cycle after
        it. Every register is then read against its reset value
-   * - ``regmap``, ``abort_idle``, ``race``, ``wait``
+   * - ``regmap``, ``abort_idle``, ``race``, ``abort_race``, ``random``
      - The register map rules, ABORT while idle, the DONE race over several
-       small jobs, and a pause
+       small jobs, the ABORT race at the end of a job, and jobs drawn at
+       random
+   * - ``wait``, ``read``, ``read_reset``
+     - A pause, a register read, and a read a given number of cycles after
+       the last reset
 
 A scene is one of the Tychy-PTA generators (``sweep``, ``ground``,
 ``boxes``, ``cluster``) or ``uniform``, ``identical``, ``one_voxel``,
@@ -156,7 +182,7 @@ a number of read or write beats, or in mid-burst), ``start_while_busy`` and
 Test plan
 ---------
 
-Every test below passed at commit 319608a with the seed of the list, from a
+Every test below passed at commit 855a308 with the seed of the list, from a
 random start state.
 
 .. list-table::
@@ -240,6 +266,19 @@ random start state.
      - Ten jobs back to back over all nine pairs of modes, at strides 8 and
        16, FIRST and MEAN
      - Pass
+   * - high_address
+     - Arrays at the top and bottom of the 40-bit space and across bit 32 and
+       bit 39, and START written together with ABORT while idle, which starts
+       the job
+     - Pass
+   * - abort_race
+     - ABORT taken before, in and after the cycle in which a SAMPLE and a
+       VOXEL_SAMPLE job end as done
+     - Pass
+   * - random_a, random_b, random_c
+     - Twelve jobs each with mode, representative, edge, stride, scene, N, S
+       and M drawn from the seed, under three memory profiles
+     - Pass
    * - clear_wait
      - A voxel job right after reset and after a reset between jobs, which
        wait for the clear, jobs started while the clear after a voxel pass
@@ -247,7 +286,8 @@ random start state.
      - Pass
    * - reset_idle
      - Resets alone, each followed by a register access in the first cycle
-       after it
+       after it, and ``CLEARING`` read 16 cycles before and after the end of
+       the clear that follows a reset
      - Pass
    * - reset_read, reset_voxel, reset_sample, reset_burst
      - Resets in mid-read of the voxel pass and of the load, in mid voxel
@@ -268,7 +308,7 @@ counters by ``make test-fps-top``. A missed target fails its test.
    * - Figure
      - Measured as
      - Test
-     - Measured at 319608a
+     - Measured at 855a308
    * - Voxel pass
      - N / ``CNT_READ`` at 8-byte stride, reads answered within 64 cycles,
        at least 0.95
@@ -292,10 +332,11 @@ What was run
 ------------
 
 The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
-319608a: 40 tests passed in 72 s of wall time and about 3.5 minutes of CPU
+855a308: 45 tests passed in 95 s of wall time and about 4.5 minutes of CPU
 time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
 case generation adds about half a minute on a first run and is then taken
-from ``build/cases``. The checks were shown to fail on a changed record, a
+from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
+abort_race) also passed from unknown start values (``--x-start``). The checks were shown to fail on a changed record, a
 changed result register, a missing record and two swapped sample records.
 Verilator built the same testbench with assertions on and passed the smoke
 test once.
@@ -306,10 +347,6 @@ of the synthesized netlist, and the mutants.
 Readings of the specification
 -----------------------------
 
-The specification does not say whether ``IRQ_STATUS.ERROR`` is set when a
-bus error is reported after an abort. The checker accepts ERROR or no bit in
-that case. The block sets ERROR.
-
 The rule that an AW is issued only when every beat of its burst is ready
 inside the block cannot be seen at the ports, so no check stands for it
 beyond the order of AW and W.
@@ -317,4 +354,4 @@ beyond the order of AW and W.
 Known issues
 ------------
 
-None. No test of the list fails at 319608a.
+None. No test of the list fails at 855a308.
