@@ -13,7 +13,7 @@ JOBS      ?= $(shell nproc)
 
 .PHONY: all lint test elab test-model test-unit test-top formal mutants coverage clean
 .PHONY: lint-pta lint-lhr test-pta test-lhr elab-pta elab-lhr mutants-pta mutants-lhr
-.PHONY: coverage-pta coverage-lhr
+.PHONY: coverage-pta coverage-lhr coverage-fps
 .PHONY: lint-fps elab-fps test-fps test-fps-model test-fps-unit test-fps-top mutants-fps
 .PHONY: test-lhr-model test-lhr-unit test-lhr-top
 
@@ -121,11 +121,11 @@ formal:
 	python3 dv/mutants/run_proofs.py
 
 # Line and branch coverage of the RTL over the unit and top-level tests, and the cover points,
-# of both blocks or of one
+# of every block or of one
 coverage:
 	VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py -j $(JOBS)
 
-coverage-pta coverage-lhr: coverage-%:
+coverage-pta coverage-lhr coverage-fps: coverage-%:
 	VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py --block $* -j $(JOBS)
 
 # One-line RTL faults of both blocks, each applied to a copy and run against its test

@@ -21,6 +21,7 @@ sys.path.insert(0, str(ROOT))
 
 from dv import run_tests, runner  # noqa: E402
 from dv.lhr import run_tests as lhr_tests  # noqa: E402
+from dv.fps import run_tests as fps_tests  # noqa: E402
 
 OUT = ROOT / "build" / "coverage"
 OBJ = OUT / "obj"
@@ -53,13 +54,19 @@ class Block:
         return OUT / self.name
 
 
-# Tychy-PTA counts rtl/common, which it shares with Tychy-LHR, from its own runs alone
+# Tychy-PTA counts rtl/common, which it shares with the other blocks, from its own runs alone
 BLOCKS = {
     "pta": Block("pta", "Tychy-PTA", "rtl/ty_pta.f", ROOT / "dv" / "coverage" / "exclusions.txt",
-                 ("rtl/",), ("rtl/lhr/",)),
+                 ("rtl/",), ("rtl/lhr/", "rtl/fps/")),
     "lhr": Block("lhr", "Tychy-LHR", "rtl/ty_lhr.f",
                  ROOT / "dv" / "coverage" / "lhr_exclusions.txt", ("rtl/lhr/",)),
+    "fps": Block("fps", "Tychy-FPS", "rtl/ty_fps.f",
+                 ROOT / "dv" / "coverage" / "fps_exclusions.txt", ("rtl/fps/",)),
 }
+
+# Tychy-FPS top-level tests left out of the coverage run. Each reached no line, branch or cover
+# point that the other runs miss, and together they would take most of the block's CPU budget.
+FPS_SKIPPED = {}
 
 # Build the simulator's testbenches with assertions on, the C++ split into small functions
 VERILATOR_FLAGS = [
@@ -166,12 +173,13 @@ def load_units():
     return module, module.UNITS, getattr(module, "KNOWN", {})
 
 
-def load_lhr_units():
-    """Take the Tychy-LHR unit tests from their runners, and the verdict from theirs."""
+def load_block_units(block):
+    """Take a block's unit tests from its runners in dv/BLOCK/unit, and the verdict from the
+    shared unit runner that they all use."""
     units = []
     checker = None
-    for path in sorted((ROOT / "dv" / "lhr" / "unit").glob("*/run_*.py")):
-        module = load_module(path, f"lhr_{path.stem}")
+    for path in sorted((ROOT / "dv" / block / "unit").glob("*/run_*.py")):
+        module = load_module(path, f"{block}_{path.stem}")
         units += module.UNITS
         checker = sys.modules["unit_runner"].check_log
     return units, checker
@@ -369,6 +377,45 @@ def parse_points(path):
     return branches, covers
 
 
+def cover_hits(path):
+    """Count and label of every cover point in one data file, keyed as in parse_points."""
+    hits = {}
+    for raw in path.read_text(errors="replace").splitlines():
+        if "\x02user\x01" not in raw and "\x02covergroup\x01" not in raw:
+            continue
+        match = POINT_RE.match(raw)
+        if not match:
+            raise ValueError(f"{path.name}: unparsed line '{raw[:80]}'")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                      if "\x02" in item)
+        kind = fields.get("t")
+        name = fields.get("h", "") if kind == "covergroup" else ""
+        key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), name)
+        count, label = hits.get(key, (0, fields.get("o", "") or name))
+        hits[key] = (count + int(match.group(2)), label)
+    return hits
+
+
+def cover_table(block, merged):
+    """One line a cover point: its label, hits, and the first passing runs that hit it."""
+    names = {}
+    labels = {}
+    for run in sorted(block.runs, key=lambda r: (r.kind != "top", r.name)):
+        if not run.passed or not run.data.is_file():
+            continue
+        for key, (count, label) in cover_hits(run.data).items():
+            labels.setdefault(key, label)
+            if count:
+                names.setdefault(key, []).append(run.name)
+    lines = []
+    for key, (count, label) in sorted(cover_hits(merged).items()):
+        runs = names.get(key, [])
+        shown_runs = ", ".join(runs[:3]) + (f" and {len(runs) - 3} more" if len(runs) > 3 else "")
+        lines.append(f"  {label or labels.get(key, '')} ({key[0]}:{key[1]}): {count} hits"
+                     + (f" in {shown_runs}" if runs else ", NOT HIT"))
+    return lines
+
+
 def design_files(block):
     """Source files of the block's shipped design, from its file list."""
     files = []
@@ -434,11 +481,12 @@ def tally(block, info_lines, branches):
 
 
 def unit_of(path):
-    """The unit of a source file: its folder, or for Tychy-LHR the word after ty_lhr_."""
+    """The unit of a source file: its folder, or for Tychy-LHR and Tychy-FPS the word after
+    ty_lhr_ or ty_fps_."""
     parts = Path(path).parts
-    if len(parts) > 2 and parts[1] == "lhr":
+    if len(parts) > 2 and parts[1] in ("lhr", "fps"):
         words = Path(path).stem.split("_")
-        return words[2] if len(words) > 2 else "lhr"
+        return words[2] if len(words) > 2 else parts[1]
     return parts[1] if len(parts) > 2 else "top"
 
 
@@ -599,7 +647,7 @@ def gather(blocks, patterns, timeout):
                                   lhr_tests.TB_TOP)
                 jobs.append((block, test.name, lambda t=test, b=build, s=lhr_suite:
                              run_top("lhr", t, b, s, timeout)))
-        units, checker = load_lhr_units()
+        units, checker = load_block_units("lhr")
         if not units:
             block.problems.append("no Tychy-LHR unit tests found in dv/lhr/unit")
         for unit in units:
@@ -609,6 +657,32 @@ def gather(blocks, patterns, timeout):
             jobs.append((block, unit.name, lambda u=unit, b=build:
                          run_unit("lhr", u.name, u.seed, u.plusargs, None, b, u.known,
                                   lambda text, u=u: checker(u, text), "lhr_unit",
+                                  timeout)))
+
+    if "fps" in blocks:
+        block = blocks["fps"]
+        tests, errors = fps_tests.parse_list(fps_tests.TEST_LIST)
+        block.problems += errors
+        fps_suite = ("fps_tests", fps_tests.CASES, "dv.fps")
+        for test in tests:
+            if not selected(test.name):
+                continue
+            if test.name in FPS_SKIPPED:
+                block.skipped.append((test.name, FPS_SKIPPED[test.name]))
+                continue
+            build = build_for("fps", fps_tests.TB_TOP, fps_tests.FILELIST, fps_tests.TB_TOP)
+            jobs.append((block, test.name, lambda t=test, b=build, s=fps_suite:
+                         run_top("fps", t, b, s, timeout)))
+        units, checker = load_block_units("fps")
+        if not units:
+            block.problems.append("no Tychy-FPS unit tests found in dv/fps/unit")
+        for unit in units:
+            if not selected(unit.name):
+                continue
+            build = build_for("fps", unit.top, unit.file_list, unit.top)
+            jobs.append((block, unit.name, lambda u=unit, b=build:
+                         run_unit("fps", u.name, u.seed, u.plusargs, None, b, u.known,
+                                  lambda text, u=u: checker(u, text), "fps_unit",
                                   timeout)))
     return builds, jobs
 
@@ -662,6 +736,7 @@ def judge(block, stamp, timeout, seconds):
     try:
         branches, covers = parse_points(merged)
         files, shared, unmeasured = tally(block, parse_info(info), branches)
+        cover_lines = cover_table(block, merged) if covers else []
     except (ValueError, KeyError) as error:
         block.problems.append(f"coverage data not understood: {error!r}")
         print("\n".join(f"ERROR {p}" for p in block.problems))
@@ -678,6 +753,9 @@ def judge(block, stamp, timeout, seconds):
     missed_covers = [f"{f}:{line} {name}".rstrip() for (f, line, _, name), count
                      in sorted(covers.items()) if not count]
     cover_text = f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit"
+    if covers:
+        cover_text += ", each with its count and the first runs that hit it:\n" + \
+            "\n".join(cover_lines)
     if not covers:
         block.problems.append("no cover points found in the testbench or the RTL, so the "
                               "test plan's cover points are unmeasured")
@@ -701,8 +779,8 @@ def main():
                         help="runs in parallel")
     parser.add_argument("-k", dest="patterns", action="append", default=[],
                         help="run only tests and units whose name matches")
-    parser.add_argument("--block", choices=("pta", "lhr", "all"), default="all",
-                        help="block to measure (default both)")
+    parser.add_argument("--block", choices=(*BLOCKS, "all"), default="all",
+                        help="block to measure (default every block)")
     parser.add_argument("--timeout", type=int, default=1800,
                         help="wall-clock limit of each run's step in seconds")
     parser.add_argument("--build-timeout", type=int, default=5400,
@@ -710,7 +788,7 @@ def main():
     args = parser.parse_args()
     timeout = args.timeout
     start = time.monotonic()
-    names = ("pta", "lhr") if args.block == "all" else (args.block,)
+    names = tuple(BLOCKS) if args.block == "all" else (args.block,)
     blocks = {name: BLOCKS[name] for name in names}
 
     # Record what was built
@@ -746,7 +824,7 @@ def main():
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     for build in builds.values():
-        jobs_of_build = args.jobs if build.top in ("tb_top", "tb_lhr_top") else 2
+        jobs_of_build = args.jobs if build.top in ("tb_top", "tb_lhr_top", "tb_fps_top") else 2
         build.future = build_pool.submit(build_one, build, jobs_of_build, args.build_timeout)
 
     # Run each test once its testbench is built
@@ -773,7 +851,7 @@ def main():
         block.runs.sort(key=lambda r: (r.kind, r.name))
         verdicts[block.name] = judge(block, stamp, args.timeout, time.monotonic() - start)
 
-    # Print the figures of both blocks, last the line that CI reads
+    # Print the figures of every block, last the line that CI reads
     print("")
     for block in blocks.values():
         figures = block.figures

@@ -7,3 +7,4 @@ dv/common/tb_axil_host.sv
 dv/fps/tb/tb_fps_host.sv
 dv/fps/tb/tb_fps_check.sv
 dv/fps/tb/tb_fps_top.sv
+dv/fps/tb/tb_fps_cover.sv
