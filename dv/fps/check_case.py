@@ -192,6 +192,9 @@ class Checker:
                        f"under mask {STATUS_MASK:03x}")
         if job["wait"] != "race":
             want_irq = 0x1 if done else 0x2 if code else 0x0
+            if job.get("keep_irq") and index - 1 in self.dumps:
+                # START leaves IRQ_STATUS alone
+                want_irq |= self.dumps[index - 1]["irq"]
             if dump["irq"] != want_irq:
                 self.error(f"job {index}: IRQ_STATUS {dump['irq']:x}, expected {want_irq:x}")
         voxels = expect["voxels"] if done and mode in (0, 2) else 0
@@ -260,6 +263,12 @@ class Checker:
         if abs(got - want) > CLEAR_SLACK:
             self.error(f"job {index}: CNT_CLEAR_WAIT {got}, expected {want} within "
                        f"{CLEAR_SLACK} (clear from cycle {release}, START in {start})")
+
+    def check_irq_quiet(self, job):
+        """A job run with IRQ_ENABLE at zero never raises the interrupt."""
+        index = job["index"]
+        if job["wait"] == "poll" and any(level == 1 for level, _ in self.irq[index]):
+            self.error(f"job {index}: o_irq rose with IRQ_ENABLE at zero")
 
     def check_phases(self, job):
         """STATUS reads during the job show the mode's phases in order, and DRAIN only at the
@@ -515,6 +524,7 @@ class Checker:
             self.check_clear_wait(job, dump)
             self.check_clear_after_pass(job, dump)
             self.check_phases(job)
+            self.check_irq_quiet(job)
             self.check_error_phase(job, dump)
             if job["outcome"] == "done":
                 if job["independent"]:

@@ -341,7 +341,8 @@ class Case:
         entries = n if fields["mode"] == MODES["SAMPLE"] else expect["voxels"]
         limit = JOB_LIMIT + expect["samples"] * (-(-entries // 32) + 64)
         self.add("job", index)
-        self.write("IRQ_STATUS", 0x3)
+        if not spec.get("keep_irq"):
+            self.write("IRQ_STATUS", 0x3)
         self.write("IRQ_ENABLE", {"irq": 0x3, "race": 0x1}.get(wait, 0x0))
         registers = {
             "MODE": mode_word, "COUNT": n, "START_INDEX": fields["start_index"],
@@ -409,6 +410,7 @@ class Case:
             "independent": spec.get("independent", True), "after_reset": self.after_reset,
             "after_clear": bool(spec.get("after_clear", False)),
             "race_ref": bool(spec.get("race_ref", False)),
+            "keep_irq": bool(spec.get("keep_irq", False)),
             "abort_offset": spec.get("abort_offset"),
         })
         self.after_reset = False
@@ -476,12 +478,28 @@ class Case:
         self.add("wait_irq", 1000)
         self.read("IRQ_STATUS", 0x2, 0x3)
         self.read("STATUS", ERRORS["BAD_JOB"] << 8, 0xF71)
+        self.add("irq_level", 1)
         self.write("IRQ_STATUS", 0x1)
         self.read("IRQ_STATUS", 0x2, 0x3)
+        self.add("irq_level", 1)
+        self.add("write_strb", hx(REG["IRQ_STATUS"]), hx(0x2), hx(0b1110), OKAY)
+        self.read("IRQ_STATUS", 0x2, 0x3)
+        self.write("IRQ_ENABLE", 0x1)
+        self.add("irq_level", 0)
+        self.write("IRQ_ENABLE", 0x3)
+        self.add("irq_level", 1)
         self.write("IRQ_STATUS", 0x2)
         self.read("IRQ_STATUS", 0x0, 0x3)
+        self.add("irq_level", 0)
         self.write("IRQ_ENABLE", 0x0)
         self.write("MODE", 0)
+
+        # START in a byte that the strobes leave out starts nothing, where a start would end
+        # in BAD_JOB and set IRQ_STATUS.ERROR
+        self.add("write_strb", hx(REG["CTRL"]), hx(0x1), hx(0b1110), OKAY)
+        self.add("wait_cycles", 8)
+        self.read("IRQ_STATUS", 0x0, 0x3)
+        self.read("STATUS", 0x0, 0x71)
 
     def step_abort_idle(self, spec):
         self.write("CTRL", 0x2)

@@ -151,6 +151,7 @@ module tb_fps_host #(
       "race_w1c":      args = 2;
       "write_read":    args = 3;
       "ref_done":      args = 0;
+      "irq_level":     args = 1;
       "abort_at":      args = 1;
       "end":           args = 0;
       default: return $sformatf("unknown command '%s'", words[0]);
@@ -457,6 +458,13 @@ module tb_fps_host #(
           else wr_err_resp = 2'(num(words[3]));
         end
         "race_w1c": race_w1c(num(words[1]), num(words[2]), where);
+        "irq_level": begin
+          // The interrupt follows the registers one cycle later, so give it two
+          repeat (2) @(posedge i_clk);
+          if (i_irq !== 1'(num(words[1]))) begin
+            fail($sformatf("%s: o_irq is %b, expected %0d", where, i_irq, num(words[1])));
+          end
+        end
         "ref_done": begin
           // The interrupt rises two cycles after the edge that sets DONE
           if (irq_rise < start_cycle + 2) fail($sformatf("%s: no interrupt since START", where));
