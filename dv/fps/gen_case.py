@@ -360,6 +360,9 @@ class Case:
                 at = len(expect["vox_records"]) + len(expect["smp_records"]) - 1
             elif at == "first_sample":
                 at = len(expect["vox_records"])
+            elif at == "random":
+                records = len(expect["vox_records"]) + len(expect["smp_records"])
+                at = int(self.rng.integers(0, max(1, records)))
             self.add("mem_error", channel, at, plan["error"].get("resp", SLVERR))
         if spec.get("after_clear"):
             # Let the table clear end first, so the job's own clear wait is zero
@@ -413,7 +416,7 @@ class Case:
             "keep_irq": bool(spec.get("keep_irq", False)),
             "abort_offset": spec.get("abort_offset"),
         })
-        self.after_reset = False
+        self.after_reset = "reset" in plan
 
     def wait_point(self, point):
         if "phase" in point:
@@ -526,11 +529,31 @@ class Case:
                 span = int(rng.choice([16, 256, 4096, 32767]))
                 scene.update(low=-span, high=span)
             mode = ["VOXEL", "SAMPLE", "VOXEL_SAMPLE"][int(rng.integers(0, 3))]
-            self.step_job({
+            job = {
                 "mode": mode, "scene": scene, "mean": int(rng.integers(0, 2)),
                 "edge": int(rng.integers(0, 16)), "stride": int(rng.choice([8, 16])),
                 "start": "random", "samples": int(rng.integers(1, min(n, 400) + 1)),
-            })
+            }
+            if spec.get("plans") and n >= 200:
+                job["plan"] = self.random_plan(n * job["stride"] // 16)
+            self.step_job(job)
+
+    def random_plan(self, beats):
+        """An abort, reset or bus error at a random read beat in the first half of the
+        input, or an error on a random record, or none."""
+        rng = self.rng
+        kind = int(rng.integers(0, 6))
+        at = int(rng.integers(1, max(2, beats // 2)))
+        if kind == 0:
+            return {"abort": {"rd_beats": at}}
+        if kind == 1:
+            return {"reset": {"rd_beats": at, "cycles": int(rng.integers(2, 6))}}
+        if kind == 2:
+            return {"error": {"channel": "rd_beat", "at": at, "resp": int(rng.integers(1, 4))}}
+        if kind == 3:
+            return {"error": {"channel": "wr_beat", "at": "random",
+                              "resp": int(rng.integers(1, 4))}}
+        return {}
 
     def step_abort_race(self, spec):
         """A reference job, then the same job with ABORT taken a few cycles before, in and
