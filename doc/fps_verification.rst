@@ -342,7 +342,7 @@ What was run
 ------------
 
 The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
-3b3ae31: 45 tests passed in 95 s of wall time and about 4.5 minutes of CPU
+3b3ae31: 49 tests passed in 102 s of wall time and about 5 minutes of CPU
 time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
 case generation adds about half a minute on a first run and is then taken
 from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
