@@ -346,8 +346,9 @@ The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
 time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
 case generation adds about half a minute on a first run and is then taken
 from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
-abort_race) also passed from unknown start values (``--x-start``). The checks were shown to fail on a changed record, a
-changed result register, a missing record and two swapped sample records.
+abort_race) also passed from unknown start values (``--x-start``). The checks
+were shown to fail on a changed record, a changed result register, a missing
+record and two swapped sample records.
 Verilator built the same testbench with assertions on and passed the smoke
 test once.
 
