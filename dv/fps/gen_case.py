@@ -109,6 +109,24 @@ def same_bucket_keys(rng, count):
     return keys
 
 
+def one_bank_points(rng, keys, count):
+    """Points at edge 0 whose keys all fall in one bank (bucket bits 3:0) of both choice
+    tables, with some keys repeated later in the stream."""
+    rows = hash_rows()
+    found = np.zeros(0, dtype=np.int64)
+    while len(found) < keys:
+        candidates = rng.integers(0, 1 << 48, size=200_000, dtype=np.int64)
+        banks = np.zeros((2, len(candidates)), dtype=np.int64)
+        for table in range(2):
+            for bit in range(48):
+                banks[table] ^= np.where((candidates >> bit) & 1, rows[table, bit] & 0xF, 0)
+        found = np.unique(np.concatenate([found, candidates[(banks[0] == 5) & (banks[1] == 9)]]))
+    found = found[rng.permutation(len(found))[:keys]]
+    stream = np.concatenate([found, found[rng.integers(0, keys, size=max(0, count - keys))]])
+    order = np.sort(rng.permutation(len(stream))[:len(stream)])
+    return key_points(stream[order].tolist())
+
+
 def key_points(keys):
     """Points at edge 0 whose keys are the given 48-bit keys."""
     out = []
@@ -173,6 +191,8 @@ def make_points(spec, rng):
         before = spec.get("before", 0)
         if before:
             points = np.concatenate([random_voxels(rng, before, 0), points])
+    elif kind == "one_bank":
+        points = one_bank_points(rng, spec.get("keys", 1300), spec.get("points", 1500))
     elif kind == "list":
         points = np.array(spec["points_list"], dtype=np.int64).reshape(-1, 3)
     else:
@@ -462,6 +482,10 @@ class Case:
             self.read(name, ~value, READ_MASK[name])
             self.add("write_strb", hx(REG[name]), hx(0), hx(0b0101), OKAY)
             self.read(name, ~value & 0xFF00_FF00, READ_MASK[name])
+            self.add("write_strb", hx(REG[name]), hx(0xFFFF_FFFF), hx(0b1110), OKAY)
+            self.read(name, 0xFFFF_FF00, READ_MASK[name])
+            self.add("write_strb", hx(REG[name]), hx(0), hx(0b0000), OKAY)
+            self.read(name, 0xFFFF_FF00, READ_MASK[name])
             self.write(name, 0)
             self.read(name, 0, READ_MASK[name])
         self.read("CTRL", 0, 0xFFFF_FFFF)
