@@ -66,7 +66,12 @@ BLOCKS = {
 
 # Tychy-FPS top-level tests left out of the coverage run. Each reached no line, branch or cover
 # point that the other runs miss, and together they would take most of the block's CPU budget.
-FPS_SKIPPED = {}
+FPS_SKIPPED = {
+    "full_sample": "N = M = 16,384, 8.5 million cycles and over 3 minutes of CPU time, "
+                   "reaching no point that the other runs miss",
+    "fps01": "1,048,575 points in one voxel, about half a minute of CPU time, "
+             "reaching no point that the other runs miss",
+}
 
 # Build the simulator's testbenches with assertions on, the C++ split into small functions
 VERILATOR_FLAGS = [
@@ -664,6 +669,8 @@ def gather(blocks, patterns, timeout):
         tests, errors = fps_tests.parse_list(fps_tests.TEST_LIST)
         block.problems += errors
         fps_suite = ("fps_tests", fps_tests.CASES, "dv.fps")
+        for name in sorted(set(FPS_SKIPPED) - {test.name for test in tests}):
+            block.problems.append(f"skipped test {name} is not in the Tychy-FPS test list")
         for test in tests:
             if not selected(test.name):
                 continue
