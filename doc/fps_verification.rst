@@ -173,7 +173,8 @@ order after the first reset.
 A scene is one of the Tychy-PTA generators (``sweep``, ``ground``,
 ``boxes``, ``cluster``) or ``uniform``, ``identical``, ``one_voxel``,
 ``corners``, ``random_voxels``, ``mean_halves``, ``collide`` (keys that share
-both buckets, found in the kernel of the two bucket hashes) and ``list``. A
+both buckets, found in the kernel of the two bucket hashes), ``one_bank``
+(keys in one bank of both choice tables) and ``list``. A
 plan holds ``error`` (channel ``rd``, ``wr``, ``rd_beat`` or ``wr_beat``,
 the burst or beat, the response), ``abort`` or ``reset`` (at a phase, after
 a number of read or write beats, or in mid-burst), ``start_while_busy`` and
@@ -182,7 +183,7 @@ a number of read or write beats, or in mid-burst), ``start_while_busy`` and
 Test plan
 ---------
 
-Every test below passed at commit 3b3ae31 with the seed of the list, from a
+Every test below passed at commit a96f652 with the seed of the list, from a
 random start state.
 
 .. list-table::
@@ -198,9 +199,9 @@ random start state.
    * - regmap
      - Reset values, SLVERR and zero data at unmapped addresses, writes to
        read-only registers, CTRL reading zero, ignored address bits, byte
-       strobes, a write and a read presented together, W1C of ERROR, the
-       interrupt level against ``IRQ_ENABLE``, a START left out by the
-       strobes, ABORT while idle, all again after a reset
+       strobes that leave out byte 0, a write and a read presented together,
+       W1C of ERROR, the interrupt level against ``IRQ_ENABLE``, a START left
+       out by the strobes, ABORT while idle, all again after a reset
      - Pass
    * - race_w1c
      - A write of one to ``IRQ_STATUS.DONE`` in the cycle DONE is set, which
@@ -258,10 +259,14 @@ random start state.
      - Read and write errors on bursts still outstanding when ABORT lands,
        reported beside ``ABORTED``
      - Pass
-   * - read_error, write_error
+   * - read_error, write_error, write_exokay
      - SLVERR, DECERR and EXOKAY on reads in the voxel pass and in the load,
        and on writes in the finish pass, in sampling and in the flush, each
        followed by a clean job
+     - Pass
+   * - vox_stall
+     - Every key in one bank of both choice tables, so the voxel pass loses
+       cycles to meets on the hash table's RAM ports (743 in the run)
      - Pass
    * - back_to_back
      - Ten jobs back to back over all nine pairs of modes, at strides 8 and
@@ -318,7 +323,7 @@ counters by ``make test-fps-top``. A missed target fails its test.
    * - Figure
      - Measured as
      - Test
-     - Measured at 3b3ae31
+     - Measured at a96f652
    * - Voxel pass
      - N / ``CNT_READ`` at 8-byte stride, reads answered within 64 cycles,
        at least 0.95
@@ -342,7 +347,7 @@ What was run
 ------------
 
 The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
-3b3ae31: 49 tests passed in 102 s of wall time and about 5 minutes of CPU
+a96f652: 50 tests passed in 83 s of wall time and about 5 minutes of CPU
 time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
 case generation adds about half a minute on a first run and is then taken
 from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
@@ -365,4 +370,4 @@ beyond the order of AW and W.
 Known issues
 ------------
 
-None. No test of the list fails at 3b3ae31.
+None. No test of the list fails at a96f652.
