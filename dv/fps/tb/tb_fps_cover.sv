@@ -191,12 +191,12 @@ module tb_fps_cover
   c_read_address_stall : cover property (o_m_axi_arvalid && !i_m_axi_arready);
 
   // Bursts: the longest, a write burst ending on a 4 KiB boundary, and every slot in use
-  logic [AXI_ADDR_W-1:0] burst_end;
+  logic [PAGE_W-1:0]     burst_end;
   int unsigned           reads_open;
   int unsigned           writes_open;
   logic                  w_burst_open;
 
-  assign burst_end = o_m_axi_awaddr + AXI_ADDR_W'((32'(o_m_axi_awlen) + 1) * BEAT_BYTES);
+  assign burst_end = o_m_axi_awaddr[PAGE_W-1:0] + PAGE_W'((32'(o_m_axi_awlen) + 1) * BEAT_BYTES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,7 +215,7 @@ module tb_fps_cover
   c_write_burst_longest : cover property (
     o_m_axi_awvalid && i_m_axi_awready && o_m_axi_awlen == LONGEST);
   c_write_burst_short_at_page : cover property (
-    o_m_axi_awvalid && i_m_axi_awready && o_m_axi_awlen != LONGEST && burst_end[PAGE_W-1:0] == '0);
+    o_m_axi_awvalid && i_m_axi_awready && o_m_axi_awlen != LONGEST && burst_end == '0);
   c_reads_all_open : cover property (reads_open == AXI_OUTSTANDING);
   c_writes_all_open : cover property (writes_open == AXI_OUTSTANDING);
 
