@@ -302,7 +302,10 @@ class Checker:
             return
         before = self.expect[index - 1]
         if before["index"] != index - 1 or before["fields"]["mode"] not in (0, 2) \
-                or before["outcome"] != "done" or index - 1 not in self.dumps:
+                or before["outcome"] in ("reset", "bad_job") or index - 1 not in self.dumps:
+            return
+        if self.dumps[index - 1]["counters"]["CNT_READ"] == 0:
+            # An earlier job cut in CLEAR never ran its pass
             return
         if any(before_start <= r[2] <= self.starts.get(index, 0)
                for r in self.resets for before_start in [self.starts.get(index - 1, 0)]):
