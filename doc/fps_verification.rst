@@ -110,8 +110,8 @@ For every job the checker compares the following with the model.
   to no more than the job's cycles. A voxel job started after a reset waits in
   ``CLEAR`` until the 4,096-cycle clear ends, within 16 cycles. A voxel job
   that follows a voxel job waits, within 16 cycles, for the clear that starts
-  when the earlier pass ends, at the earlier job's START plus its
-  ``CNT_CLEAR_WAIT`` and ``CNT_READ``. A BAD_JOB leaves every counter at zero,
+  when the earlier pass ends by completion, error or abort, at the earlier
+  job's START plus its ``CNT_CLEAR_WAIT`` and ``CNT_READ``. A BAD_JOB leaves every counter at zero,
   and a job cut short counts at most N points.
 * Phases. Every ``STATUS`` read while ``BUSY`` is set shows a phase of the
   job's mode, in the mode's order, and ``DRAIN`` only in a job that is cut. A
@@ -302,7 +302,7 @@ random start state.
    * - reset_idle
      - Resets alone, each followed by a register access in the first cycle
        after it, and ``CLEARING`` read 16 cycles before and after the end of
-       the clear that follows a reset
+       the clear that follows a reset, also after a reset that cuts a clear
      - Pass
    * - reset_read, reset_voxel, reset_sample, reset_burst
      - Resets in mid-read of the voxel pass and of the load, in mid voxel
