@@ -183,7 +183,7 @@ a number of read or write beats, or in mid-burst), ``start_while_busy`` and
 Test plan
 ---------
 
-Every test below passed at commit a96f652 with the seed of the list, from a
+Every test below passed at commit 8cd1383 with the seed of the list, from a
 random start state.
 
 .. list-table::
@@ -323,7 +323,7 @@ counters by ``make test-fps-top``. A missed target fails its test.
    * - Figure
      - Measured as
      - Test
-     - Measured at a96f652
+     - Measured at 8cd1383
    * - Voxel pass
      - N / ``CNT_READ`` at 8-byte stride, reads answered within 64 cycles,
        at least 0.95
@@ -347,7 +347,7 @@ What was run
 ------------
 
 The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
-a96f652: 50 tests passed in 83 s of wall time and about 5 minutes of CPU
+8cd1383: 50 tests passed in 68 s of wall time and about 5 minutes of CPU
 time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
 case generation adds about half a minute on a first run and is then taken
 from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
@@ -370,4 +370,4 @@ beyond the order of AW and W.
 Known issues
 ------------
 
-None. No test of the list fails at a96f652.
+None. No test of the list fails at 8cd1383.
