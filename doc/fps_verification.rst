@@ -357,8 +357,9 @@ record and two swapped sample records.
 Verilator built the same testbench with assertions on and passed the smoke
 test once.
 
-Not run here: line and branch coverage over these tests, the gate-level run
-of the synthesized netlist, and the mutants.
+The runs above do not include line and branch coverage, which ``make
+coverage`` measures over these tests and the Coverage guide reports, nor the
+gate-level run of the synthesized netlist or the mutants.
 
 Readings of the specification
 -----------------------------
