@@ -19,10 +19,10 @@ JOBS      ?= $(shell nproc)
 
 all: lint test elab
 
-# Lint, test and elaborate both blocks
-lint: lint-pta lint-lhr
-test: test-pta test-lhr
-elab: elab-pta elab-lhr
+# Lint, test and elaborate every block
+lint: lint-pta lint-lhr lint-fps
+test: test-pta test-lhr test-fps
+elab: elab-pta elab-lhr elab-fps
 
 # Lint every shipped build: BIAS_EN and RADIUS_EN in all four combinations
 lint-pta: $(addprefix lint-,$(VARIANTS))
@@ -97,7 +97,9 @@ elab-fps:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_MACRO_ARGS) -f $(FPS_F)
 
-# Model self-tests of Tychy-FPS
+# Model self-tests, unit testbenches and top-level tests of Tychy-FPS
+test-fps: test-fps-model test-fps-unit test-fps-top
+
 test-fps-model:
 	python3 -m unittest dv.fps.model.test_fps_model
 
@@ -128,8 +130,8 @@ coverage:
 coverage-pta coverage-lhr coverage-fps: coverage-%:
 	VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py --block $* -j $(JOBS)
 
-# One-line RTL faults of both blocks, each applied to a copy and run against its test
-mutants: mutants-pta mutants-lhr
+# One-line RTL faults of every block, each applied to a copy and run against its test
+mutants: mutants-pta mutants-lhr mutants-fps
 
 mutants-pta:
 	python3 dv/mutants/run_mutants.py -j $(JOBS)
