@@ -564,6 +564,61 @@ the case, unit testbenches under ``dv/lhr/unit`` and top-level tests of
      - scene_boxes (0.5), scene_walls_narrow (0.75), scene_ground (1),
        scene_boxes_wide (1.5) and scene_walls (2)
 
+Tychy-FPS review
+----------------
+
+The plan of Tychy-FPS was reviewed before design work by one reviewer who had
+only the requirements and the plan. Each finding is a concrete failing case,
+and the plan was fixed as shown. Top-level tests are those of
+``dv/fps/tests/tests.txt``, and unit tests those of the runners under
+``dv/fps/unit``, all run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FPS-01
+     - MEAN mode with 2^20 - 1 points in one voxel. The count and three
+       36-bit sums fill the 128-bit store entry, and the index of the voxel's
+       first point has nowhere to go.
+     - Data corruption
+     - A separate 16,384 x 20-bit first-index array by slot, written when the
+       slot opens and read by the finish pass.
+     - fps01, accum_one_full
+   * - FPS-02
+     - VOXEL_SAMPLE with 1,000 points in one voxel and S = 500. S passes the
+       N check, but store entry 500 was never written in the job, so
+       sampling would start from a stale entry.
+     - Data corruption
+     - S is an input point index. The voxel pass latches the slot of point S
+       and sampling starts from that voxel.
+     - fps02
+   * - FPS-03
+     - A job tag empties the hash table. A reset returns the tag to 0, so the
+       next job hits a stale entry, adds into a slot it never opened and then
+       overwrites it. The same happens when the tag wraps, and from random
+       power-up contents.
+     - Data corruption
+     - The table is cleared after reset and in the background after each
+       voxel pass. A voxel pass waits for the clear and counts the wait. No
+       tag is used.
+     - reset_voxel, clear_wait, back_to_back, abort_clear, random_plans
+   * - FPS-04
+     - The independent check computes in float32 and keeps the last maximum.
+       For points (0,0,0), (4999,100,0), (5000,0,0) and S = 0 the exact
+       distances 25,000,001 and 25,000,000 tie in float32, so it picks the
+       other point from correct hardware.
+     - False failure
+     - The float32 check is used only on scenes with a per-axis span under
+       2,048 and distinct top two distances in each iteration. Larger scenes
+       use an independent float64 sampler.
+     - test_fps04 of the model self-tests, scene_clusters
+
 Tychy-FPS design changes
 ------------------------
 
@@ -594,7 +649,7 @@ short script that is not part of the project.
        following points hit that row (the slot or its partner), and read and
        write a row only when the run moves to another row. A read is issued
        only for a row that is neither held nor in flight.
-     - Open
+     - accum_runs, accum_partners (1.000 points a cycle on runs of 1, 2, 8 and 40 points), scene_sweep (0.991 points a cycle)
    * - FPS-D2
      - Points p and p + 1 carry the same new key. The lookup of p + 1 reads
        both buckets before the insert of p is written, so it misses the key
@@ -610,7 +665,7 @@ short script that is not part of the project.
        use the forwarded bucket words and stash count both to choose the
        table and to build the written word. The description should give this
        window and the forwarding.
-     - Open
+     - fps_vox unit tests (same key back to back, merges into a waiting bucket write, both buckets and the stash), collide, capacity
    * - FPS-D3
      - A scan-ordered raster of 16,384 points, each opening a voxel (E = 0).
        With the specified hash, the lookup of point p + 1 or p + 3 falls in
@@ -623,7 +678,7 @@ short script that is not part of the project.
        in that cycle. A lookup uses one bank of each table, so 15 of 16 banks
        are free every cycle. Lookups search the queue as in FPS-D2, and the
        pass stalls only when a queue is full.
-     - Open
+     - fps_vox unit tests (128 x 128 raster of new voxels at 1.000 points a cycle, 0 stalls), vox_stall, scene_sweep
    * - FPS-D4
      - A ``SAMPLE`` job with N = 40, or a ``VOXEL_SAMPLE`` job with V = 40.
        Entries 8 to 31 are still only in the half-row buffer when the last
@@ -636,7 +691,7 @@ short script that is not part of the project.
      - Add a store output that is high when the half-row buffer is empty and
        no row write is pending, and start sampling only when it is high. The
        description should say how many cycles the flush takes.
-     - Open
+     - Assertion a_wide_not_in_append of ty_fps_store in every test, fps_lanes unit tests at C of 33 and 97, one_point, odd_count
    * - FPS-D5
      - ``ABORT`` is written while write bursts are outstanding, and one of
        them answers SLVERR in the drain. The job ends with both ``ABORTED``
@@ -651,7 +706,7 @@ short script that is not part of the project.
        ``ABORT`` taking effect in the cycle in which ``BUSY`` falls is
        ignored, and that an ``ABORT`` in the cycle in which an error starts
        the drain also sets ``ABORTED``.
-     - Open
+     - abort_error, abort_race, abort_drain
    * - FPS-D6
      - ``ABORT`` or a read error arrives while point p, a new key whose
        bucket lies in the first row that the clear writes, is between its
@@ -664,4 +719,4 @@ short script that is not part of the project.
      - Whatever ends the pass, start the clear only when the voxel pass
        reports that no lookup or insert is in flight, and drop every insert
        that ``stop`` catches before its write.
-     - Open
+     - reset_voxel, abort_read, read_error, voxel_full, random_plans
