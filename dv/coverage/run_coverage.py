@@ -67,9 +67,9 @@ BLOCKS = {
 # Tychy-FPS top-level tests left out of the coverage run. Each reached no line, branch or cover
 # point that the other runs miss, and together they would take most of the block's CPU budget.
 FPS_SKIPPED = {
-    "full_sample": "N = M = 16,384, 8.5 million cycles and over 3 minutes of CPU time, "
+    "full_sample": "N = M = 16,384, 8.5 million cycles and 2.7 minutes of CPU time, "
                    "reaching no point that the other runs miss",
-    "fps01": "1,048,575 points in one voxel, about half a minute of CPU time, "
+    "fps01": "1,048,575 points in one voxel, 20 s of CPU time, "
              "reaching no point that the other runs miss",
 }
 
