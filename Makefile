@@ -168,7 +168,7 @@ SYNTH_KEEP_PORTS        = $(PROOF_MODULES_$(UNIT))
 EQUIV_UNGUARDED         = $(PROOF_NO_GLITCH_CHECK_$(UNIT))
 EQUIV_DONT_CARE_MODULES = $(PROOF_X_DONT_CARE_$(UNIT))
 
-.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report pnr-all-lhr pnr-report-lhr
+.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report pnr-all-lhr pnr-report-lhr pnr-all-fps pnr-report-fps
 
 synth:
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
@@ -181,7 +181,8 @@ equiv: synth
 PNR_FLOW       := $(wildcard syn/*.mk syn/*.tcl) tools/synth.mk tools/synth.tcl tools/equiv-run tools/equiv-pnr
 PNR_COMMON_PTA := $(RTL_F) rtl/pkg/ty_pta_pkg.sv $(wildcard rtl/common/*.sv) syn/ty_pta.sdc
 PNR_COMMON_LHR := $(LHR_F) $(wildcard rtl/lhr/*_pkg.sv rtl/common/*.sv) syn/ty_lhr.sdc
-pnr_common      = $(if $(filter ty_lhr_%,$(1)),$(PNR_COMMON_LHR),$(PNR_COMMON_PTA))
+PNR_COMMON_FPS := $(FPS_F) $(wildcard rtl/fps/*_pkg.sv rtl/common/*.sv) syn/ty_fps.sdc
+pnr_common      = $(if $(filter ty_lhr_%,$(1)),$(PNR_COMMON_LHR),$(if $(filter ty_fps_%,$(1)),$(PNR_COMMON_FPS),$(PNR_COMMON_PTA)))
 pnr_sources     = $(PNR_FLOW) $(call pnr_common,$(1)) $(wildcard $(PNR_SOURCES_$(1)))
 PNR_SOURCES_ty_regs   := rtl/cmd/ty_regs.sv
 PNR_SOURCES_ty_cmd    := rtl/cmd/ty_cmd.sv rtl/cmd/ty_cmd_check.sv
@@ -201,6 +202,14 @@ PNR_SOURCES_ty_lhr_hist   := rtl/lhr/ty_lhr_hist*.sv
 PNR_SOURCES_ty_lhr_peak   := rtl/lhr/ty_lhr_peak*.sv
 PNR_SOURCES_ty_lhr_range  := rtl/lhr/ty_lhr_range*.sv rtl/lhr/ty_lhr_sine_pkg.sv
 PNR_SOURCES_ty_lhr_wr     := rtl/lhr/ty_lhr_wr.sv
+PNR_SOURCES_ty_fps_regs   := rtl/fps/ty_fps_regs.sv
+PNR_SOURCES_ty_fps_ctl    := rtl/fps/ty_fps_ctl.sv
+PNR_SOURCES_ty_fps_rd     := rtl/fps/ty_fps_rd.sv
+PNR_SOURCES_ty_fps_wr     := rtl/fps/ty_fps_wr.sv
+PNR_SOURCES_ty_fps_vox    := rtl/fps/ty_fps_vox*.sv
+PNR_SOURCES_ty_fps_accum  := rtl/fps/ty_fps_accum*.sv
+PNR_SOURCES_ty_fps_store  := rtl/fps/ty_fps_store.sv
+PNR_SOURCES_ty_fps_lanes  := rtl/fps/ty_fps_lanes*.sv
 
 # Netlist for layout, synthesized again only when the unit's sources or constraints change
 PNR_SYNTH_SOURCES = $(call pnr_common,$(UNIT)) $(wildcard $(PNR_SOURCES_$(UNIT))) tools/synth.tcl
@@ -226,9 +235,10 @@ pnr: $(SYNTH_DIR)/$(UNIT).v
 pnr-equiv:
 	$(call PNR_EQUIV_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_SYNTH)/stages,$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(PNR_DIR)/equiv,$(SYNTH_F))
 
-# Units laid out one by one, the selector last, and the units of Tychy-LHR
+# Units laid out one by one, the selector last, and the units of Tychy-LHR and Tychy-FPS
 PNR_UNITS     ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
 PNR_UNITS_LHR ?= ty_lhr_regs ty_lhr_ingest ty_lhr_peak ty_lhr_wr ty_lhr_range ty_lhr_hist
+PNR_UNITS_FPS ?= ty_fps_regs ty_fps_ctl ty_fps_rd ty_fps_wr ty_fps_accum ty_fps_lanes ty_fps_vox ty_fps_store
 PNR_JOBS      ?= 2
 
 # Every unit, PNR_JOBS at a time; a unit's stamp is written only when its layout and proof pass
@@ -238,6 +248,9 @@ pnr-all:
 
 pnr-all-lhr:
 	$(MAKE) --no-print-directory pnr-all PNR_UNITS="$(PNR_UNITS_LHR)"
+
+pnr-all-fps:
+	$(MAKE) --no-print-directory pnr-all PNR_UNITS="$(PNR_UNITS_FPS)"
 
 .SECONDEXPANSION:
 $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
@@ -256,6 +269,9 @@ pnr-report:
 
 pnr-report-lhr:
 	python3 syn/pnr_report.py $(PNR_UNITS_LHR)
+
+pnr-report-fps:
+	python3 syn/pnr_report.py $(PNR_UNITS_FPS)
 
 # Gate-level runs of the whole design's synthesized netlist, outside CI. Both take the
 # netlist that make synth left and fail when there is none.

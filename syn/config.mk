@@ -9,9 +9,12 @@ export DESIGN_NAME        ?= ty_pta_top
 export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
 export SDC_FILE            = $(SYN_DIR)/ty_pta.sdc
 
-# Units of Tychy-LHR take its own constraints
+# Units of Tychy-LHR and Tychy-FPS take their own constraints
 ifneq ($(filter ty_lhr_%,$(DESIGN_NAME)),)
   export SDC_FILE = $(SYN_DIR)/ty_lhr.sdc
+endif
+ifneq ($(filter ty_fps_%,$(DESIGN_NAME)),)
+  export SDC_FILE = $(SYN_DIR)/ty_fps.sdc
 endif
 
 # make pnr gives DESIGN_NAME and the synthesized netlist in SYNTH_NETLIST_FILES
@@ -35,6 +38,17 @@ export GDS_ALLOW_EMPTY    = fake.*
 # Spread the read master's 978 ports over a larger die, because at 50% its edge holds only 968
 ifeq ($(DESIGN_NAME),ty_axi_rd)
   export CORE_UTILIZATION = 30
+endif
+
+# Place the ports of the Tychy-FPS store and lanes on two layers a side, because their 17,139 and
+# 16,662 port bits fill one layer of a 50% die. The lanes' cells take only 12,000 um2, so their
+# die is also spread to 12%.
+ifneq ($(filter ty_fps_store ty_fps_lanes,$(DESIGN_NAME)),)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
+ifeq ($(DESIGN_NAME),ty_fps_lanes)
+  export CORE_UTILIZATION = 12
 endif
 
 # Leave out the congestion reports of every fifth global route round on ty_attn, to spare memory
