@@ -282,7 +282,10 @@ GATE_TIMEOUT ?= 3600
 LHR_GATE_NETLIST := $(BUILD)/synth/ty_lhr_top/ty_lhr_top.v
 LHR_GATE_TEST    ?= basic
 
-.PHONY: gate-test gate-reset gate-test-lhr gate-reset-lhr
+FPS_GATE_NETLIST := $(BUILD)/synth/ty_fps_top/ty_fps_top.v
+FPS_GATE_TEST    ?= smoke
+
+.PHONY: gate-test gate-reset gate-test-lhr gate-reset-lhr gate-test-fps gate-reset-fps
 
 # One top-level test on the netlist from unknown values, checked against the model
 gate-test:
@@ -311,3 +314,16 @@ gate-reset-lhr:
 	  echo $$? > $(BUILD)/gate/reset_lhr/exit_code; } | tee $(BUILD)/gate/reset_lhr/sim.log
 	test "$$(cat $(BUILD)/gate/reset_lhr/exit_code)" = 0
 	grep -q '^tb_lhr_gate_reset: PASS' $(BUILD)/gate/reset_lhr/sim.log
+
+# The same two runs on the synthesized netlist of Tychy-FPS (make synth UNIT=ty_fps_top)
+gate-test-fps:
+	@test -f $(FPS_GATE_NETLIST) || { echo "gate-test-fps: no netlist $(FPS_GATE_NETLIST), run make synth UNIT=ty_fps_top"; exit 1; }
+	python3 dv/fps/run_tests.py --netlist $(FPS_GATE_NETLIST) --timeout $(GATE_TIMEOUT) -k '^$(FPS_GATE_TEST)$$'
+
+gate-reset-fps:
+	@test -f $(FPS_GATE_NETLIST) || { echo "gate-reset-fps: no netlist $(FPS_GATE_NETLIST), run make synth UNIT=ty_fps_top"; exit 1; }
+	@mkdir -p $(BUILD)/gate/reset_fps
+	{ $(SIM_RUN) --cell-models dv/gate/tb_fps_gate_reset.f tb_fps_gate_reset 1 $(FPS_GATE_NETLIST) 2>&1; \
+	  echo $$? > $(BUILD)/gate/reset_fps/exit_code; } | tee $(BUILD)/gate/reset_fps/sim.log
+	test "$$(cat $(BUILD)/gate/reset_fps/exit_code)" = 0
+	grep -q '^tb_fps_gate_reset: PASS' $(BUILD)/gate/reset_fps/sim.log

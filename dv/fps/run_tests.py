@@ -18,6 +18,7 @@ TEST_LIST = ROOT / "dv" / "fps" / "tests" / "tests.txt"
 CASES = ROOT / "dv" / "fps" / "tests" / "cases"
 BUILD = ROOT / "build" / "fps_tests"
 FILELIST = "dv/fps/tb/tb_fps.f"
+GATE_FILELIST = "dv/gate/tb_fps_gate.f"
 SIM_RUN = "tools/sim-run"
 DESIGN_TOP = "ty_fps_top"
 TB_TOP = "tb_fps_top"
@@ -27,6 +28,9 @@ PLUSARG_RE = re.compile(r"^\+(lat_min|lat_max|b_lat_min|b_lat_max|ar_bp|aw_bp|w_
 # The design's flops and memories start from random values drawn from each test's seed.
 # --x-start leaves them unknown instead.
 random_start = True
+
+# Synthesized netlist run in place of the RTL, from unknown values, or None
+netlist = None
 
 
 def parse_list(path):
@@ -46,8 +50,11 @@ def run_locked(test, timeout):
     command = [SIM_RUN]
     if random_start:
         command += ["--random-start", DESIGN_TOP]
-    command += [FILELIST, TB_TOP, str(test.seed), f"+dir={out_dir.relative_to(ROOT)}"]
-    command += test.plusargs
+    if netlist:
+        command += ["--cell-models"]
+    command += [GATE_FILELIST if netlist else FILELIST, TB_TOP, str(test.seed),
+                f"+dir={out_dir.relative_to(ROOT)}"]
+    command += test.plusargs + ([netlist] if netlist else [])
     outcome = runner.run_case(test, ROOT, out_dir, CASES / f"{test.case}.json", "dv.fps", command,
                               timeout)
 
@@ -64,9 +71,16 @@ def main():
     runner.add_arguments(parser, timeout=1200, test_list=TEST_LIST, jobs=2)
     parser.add_argument("--build", default=None,
                         help="folder of the test folders (default build/fps_tests)")
+    parser.add_argument("--netlist", help="run this synthesized netlist of ty_fps_top from "
+                        "unknown values, with the cell models, in place of the RTL")
     args = parser.parse_args()
-    global random_start, BUILD
-    random_start = not args.x_start
+    global random_start, netlist, BUILD
+    random_start = not args.x_start and not args.netlist
+    if args.netlist:
+        if not Path(args.netlist).is_file():
+            return runner.give_up(f"cannot read netlist {args.netlist}")
+        netlist = str(Path(args.netlist).resolve())
+        BUILD = ROOT / "build" / "fps_gate"
     if args.build:
         BUILD = Path(args.build).resolve()
     if ROOT not in BUILD.parents:
@@ -79,7 +93,8 @@ def main():
 
     # Run them
     start = "random start state" if random_start else "unknown start state"
-    print(f"running {len(tests)} tests, {args.jobs} at a time, RTL, {start}", flush=True)
+    design = f"netlist {args.netlist}" if netlist else "RTL"
+    print(f"running {len(tests)} tests, {args.jobs} at a time, {design}, {start}", flush=True)
     return runner.run_all(tests, lambda test: run_test(test, args.timeout), args.jobs, errors,
                           began=time.monotonic())
 
