@@ -108,6 +108,10 @@ These targets run outside CI:
 | `make gate-reset` | Checks that the netlist leaves reset from unknown values with every control output known |
 | `make pnr-all-lhr`, `make pnr-report-lhr` | Lays out every Tychy-LHR unit and prints its layout figures |
 | `make gate-test-lhr`, `make gate-reset-lhr` | The two gate-level runs on the netlist of `make synth UNIT=ty_lhr_top` |
+| `make pnr-all-fps` | Lays out every Tychy-FPS unit in turn and proves each routed netlist equal to its RTL |
+| `make pnr-report-fps` | Prints the layout figures of the Tychy-FPS units |
+| `make gate-test-fps` | Runs smoke on the netlist of `make synth UNIT=ty_fps_top`, from unknown values |
+| `make gate-reset-fps` | Checks that the same netlist leaves reset from unknown values with every control output known |
 
 The whole design is about 1.7 million cells and Tychy-LHR about 84,000, both
 past what one layout run takes, so each is laid out unit by unit from one
