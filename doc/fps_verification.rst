@@ -42,7 +42,9 @@ the same testbench. The file list is ``dv/fps/tb/tb_fps.f``, which includes
        write burst of the job, or on the burst that holds a given beat of
        the job. Everything in flight is dropped at reset.
    * - Port checks (``tb_fps_check``)
-     - Concurrent assertions on both AXI interfaces.
+     - Concurrent assertions on both AXI interfaces. The register port's
+       own properties (``dv/common/tb_axil_props.sv``, the same as in the
+       other two blocks' testbenches) are bound to the AXI4-Lite slave.
 
 The memory fails a test on any breach of the memory master's rules: a burst
 that is not INCR, not of size 16 bytes, not ID 0, longer than 16 beats, off a

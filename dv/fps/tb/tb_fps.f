@@ -4,6 +4,7 @@ dv/common/tb_text_pkg.sv
 dv/fps/tb/tb_fps_pkg.sv
 dv/fps/tb/tb_fps_mem.sv
 dv/common/tb_axil_host.sv
+dv/common/tb_axil_props.sv
 dv/fps/tb/tb_fps_host.sv
 dv/fps/tb/tb_fps_check.sv
 dv/fps/tb/tb_fps_top.sv

@@ -244,3 +244,13 @@ module tb_fps_top;
   );
 
 endmodule
+
+// Attach the register port properties to the shared slave
+`ifndef GATE_NETLIST
+bind ty_axil_slave tb_axil_props #(
+  .ADDR_W(ADDR_W),
+  .DATA_W(DATA_W)
+) u_axil_props (
+  .*
+);
+`endif
