@@ -10,9 +10,10 @@ a descriptor ring with an interrupt, and one 256-bit AXI4 master. It targets
 ASAP7 at 384 MHz with one clock.
 
 The repository also holds Tychy-LHR, the lidar histogramming and ranging
-front end, which is usable without Tychy-PTA and shares only the FIFOs, skid
-buffer, AXI4-Lite slave and RAM wrappers of rtl/common. It has its own section at the end of
-this file.
+front end, and Tychy-FPS, the farthest-point sampling and voxel downsampling
+engine. Each is usable without the others and shares only the FIFOs, skid
+buffer, AXI4-Lite slave and RAM wrappers of rtl/common. Each has its own
+section at the end of this file.
 
 ```
  AXI4-Lite --> ty_regs <--> ty_cmd --------------------------+ job start, config, flush
@@ -65,12 +66,12 @@ this file.
 make lint test elab formal mutants coverage
 ```
 
-`make lint`, `make test` and `make elab` cover both blocks, and
+`make lint`, `make test` and `make elab` cover all three blocks, and
 `make lint-pta`, `make test-pta` and `make elab-pta` (or the same with
-`-lhr`) run one block alone. `make coverage` measures both blocks and reports
-each on its own, and `make coverage-pta` or `make coverage-lhr` measures one.
-`make formal` runs the proofs of both blocks, and `make mutants` runs the
-mutant tables of both blocks.
+`-lhr` or `-fps`) run one block alone. `make coverage` measures every block
+and reports each on its own, and `make coverage-pta`, `make coverage-lhr` or
+`make coverage-fps` measures one. `make formal` runs the proofs of every
+block, and `make mutants` runs the three mutant tables.
 
 For Tychy-PTA, `make lint` runs Verilator and slang on all four builds
 (BIAS_EN and RADIUS_EN each 0 or 1). `make test` runs the model's self-tests, the unit
@@ -329,3 +330,68 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
   the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
   word, so 37.5 % of the bits of the 128 register-file macros are unused.
+
+# Tychy-FPS
+
+Tychy-FPS thins a lidar frame in memory before the first layer of a
+point-cloud backbone. A voxel job groups the frame's points by voxel in an
+on-chip hash table and writes one 16-byte record a voxel, holding its first
+point or the rounded mean of its points, its point count and the index of
+its first point. A sampling job picks M well-spread points by exact
+farthest-point sampling with integer squared distances, from up to 16,384
+raw points or from the voxel representatives. It reads Tychy-PTA's point
+array as it stands, has an AXI4-Lite register port, one 128-bit AXI4 master
+and a level interrupt, and runs in one clock domain at 384 MHz on ASAP7.
+
+```
+ AXI4-Lite <--> ty_fps_regs --> ty_fps_ctl (job checks, phases, drain)
+                                   | start, stop, phase handshakes
+ AXI4 read --> ty_fps_rd --> ty_fps_vox (key, two-choice hash table, slots) --> ty_fps_accum (sums, finish)
+                  | SAMPLE mode: appends                                            | appends   | voxel records
+                  +-------------------> ty_fps_store (32 banks, 16,384 entries) <---+           |
+                                          ^ | 64 entries every other cycle                       |
+                                          | v                                                    v
+                                       ty_fps_lanes (32 lanes, argmax) ------> ty_fps_wr --> AXI4 write
+```
+
+## Features
+
+- Jobs VOXEL (up to 1,048,575 points), SAMPLE (up to 16,384 points) and
+  VOXEL_SAMPLE, at 8- or 16-byte input stride, with an edge exponent of 0 to
+  15 and a FIRST or MEAN representative. Every job field is checked at START
+  and a bad job touches no memory.
+- Voxel pass at one point a cycle: two choice tables of 4,096 four-way
+  buckets in 16 banks each, a 16-entry stash, forwarding of inserts in
+  flight, write queues that retire into free banks, and slots in
+  first-appearance order. VOXEL_FULL on the 16,385th voxel or a key with no
+  room.
+- Table clear of 4,096 cycles after reset and after every voxel pass, in the
+  background, with the wait of a voxel job counted.
+- Accumulation by read-modify-write with forwarding by store row, a
+  20-bit first-index array, and a finish pass at one voxel a cycle with three
+  pipelined restoring dividers for the rounded mean.
+- Farthest-point sampling over 32 distance lanes with exact 34-bit squared
+  distances, a 32-input argmax with the lowest index on a tie, taken flags so
+  repeated points give distinct indices, and the winner carried into the
+  next iteration.
+- Reader and writer with INCR bursts of up to 16 beats cut at 4 KiB, up to
+  8 outstanding each way, R and B never stalled, and a drain on VOXEL_FULL,
+  a bus error or ABORT that collects every outstanding response.
+- Registers with job fields locked while busy (SLVERR), done and error
+  interrupts, results and eleven 32-bit counters.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/fps_interface.rst | Ports, jobs, arithmetic, hash placement, records, errors, reset and registers |
+| doc/fps_design.rst | Units, their contracts, memories, pipelines and the changes from the plan |
+| doc/fps_verification.rst | Reference model, testbench, checks, test plan and measured targets |
+| doc/design_review.rst | Review findings FPS-01 to FPS-04 and FPS-D1 to FPS-D6 and their tests |
+| dv/mutants/README.rst | The mutant table of Tychy-FPS and its results |
+| sw/ty_fps_regs.h | Register header for software |
+
+`make lint-fps test-fps elab-fps mutants-fps coverage-fps` runs the block's
+checks alone, and `make synth UNIT=ty_fps_top` synthesizes it at the slow
+corner. The independent check of sample indices uses the fpsample package,
+which the registry serves as source and pip builds at install time.
