@@ -1,3 +1,4 @@
++define+GATE_NETLIST
 -f dv/gate/tb_fps_gate_models.f
 dv/common/tb_rand_pkg.sv
 dv/common/tb_text_pkg.sv
