@@ -51,6 +51,12 @@ ifeq ($(DESIGN_NAME),ty_fps_lanes)
   export CORE_UTILIZATION = 12
 endif
 
+# Place the store's 32 bank macros in a fixed grid. The macro placer ranks each trial arrangement by
+# its routed length, and over the store's port nets it had placed nothing after 12 minutes.
+ifeq ($(DESIGN_NAME),ty_fps_store)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/fps_store_macros.tcl
+endif
+
 # Leave out the congestion reports of every fifth global route round on ty_attn, to spare memory
 # on its 1.1 million cells
 ifeq ($(DESIGN_NAME),ty_attn)
