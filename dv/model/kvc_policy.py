@@ -23,6 +23,8 @@ SLOTS = 128
 GRID_TOP = 65535
 CLASS_CAP = 14
 FRONT = 2
+SWEEP_STAGES = 6
+HINT_STAGES = 2
 
 
 def offset_binary(voxel):
@@ -88,21 +90,25 @@ class Cache:
         index = bisect.bisect_left(codes, reference)
         return codes[index] if index < len(codes) else None
 
-    def distance_class(self, slot):
-        """Bit length of next use XOR reference, capped, and the top class for no further use.
+    def lagged_reference(self):
+        """Reference of the group `lag` groups back, as a sweep that revisits each slot once a
+        group would see it."""
+        return self.history[max(0, len(self.history) - 1 - self.lag)]
 
-        The reference trails the lookups by `lag` groups, as a sweep that revisits each slot
-        once a group would leave it."""
-        reference = self.history[max(0, len(self.history) - 1 - self.lag)]
+    def distance_class(self, slot, reference=None):
+        """Bit length of next use XOR reference, capped, and the top class for no further use."""
+        if reference is None:
+            reference = self.lagged_reference()
         use = self.next_code(slot, reference)
         if use is None:
             return CLASS_CAP + 1
         return min(CLASS_CAP, (use ^ reference).bit_length())
 
-    def next_key(self, slot, mantissa, cap):
+    def next_key(self, slot, mantissa, cap, reference=None):
         """Leading bits of the Morton distance to the next use: the bit length, capped, and
         `mantissa` bits below the leading one, with the top key for no further use."""
-        reference = self.history[max(0, len(self.history) - 1 - self.lag)]
+        if reference is None:
+            reference = self.lagged_reference()
         use = self.next_code(slot, reference)
         if use is None:
             return (cap + 1) << mantissa
@@ -118,16 +124,25 @@ class Cache:
             fraction <<= mantissa - below
         return (length << mantissa) | fraction
 
-    def rank_of(self, slot):
+    def rank_of(self, slot, reference=None):
         """Victim rank of a keyed policy; the largest goes first."""
         if self.policy == "distance_class":
-            return self.distance_class(slot)
+            return self.distance_class(slot, reference)
         if self.policy.startswith("key"):
             fields = self.policy.split(":")
             mantissa = int(fields[1])
             cap = int(fields[2]) if len(fields) > 2 else CLASS_CAP
-            return self.next_key(slot, mantissa, cap)
+            return self.next_key(slot, mantissa, cap, reference)
         raise ValueError(self.policy)
+
+    def top_rank(self):
+        """Rank of a slot without a valid tag or without a further use."""
+        if self.policy.startswith("key"):
+            fields = self.policy.split(":")
+            mantissa = int(fields[1])
+            cap = int(fields[2]) if len(fields) > 2 else CLASS_CAP
+            return (cap + 1) << mantissa
+        return CLASS_CAP + 1
 
     def best(self, slots):
         """Largest rank among the slots, the lowest slot number on a tie."""
@@ -206,6 +221,58 @@ class Future:
         return uses[index] if index < len(uses) else 1 << 40
 
 
+class Sweep:
+    """Keys held per slot and rewritten one slot a cycle, as the cache's sweep does.
+
+    A slot read in cycle t is keyed against the reference of that cycle and written at the end
+    of cycle t + SWEEP_STAGES - 1. A take of the slot in any cycle from the read to the write
+    drops the result, and so does an allocation in the cycle before the read, whose voxel is
+    written a cycle late. A take sets the key to 0 and wins over a write in its cycle. The
+    victim hint sees the keys of HINT_STAGES cycles before."""
+
+    def __init__(self, cache):
+        self.cache = cache
+        self.keys = [cache.top_rank()] * SLOTS
+        self.slot = 0
+        self.stages = []
+        self.taken = set()
+        self.allocated = set()
+        self.allocated_before = set()
+        self.seen = [list(self.keys) for _ in range(HINT_STAGES + 1)]
+        self.cycles = 0
+
+    def take(self, slot, allocated):
+        self.taken.add(slot)
+        if allocated:
+            self.allocated.add(slot)
+
+    def hint_key(self, slot):
+        return self.seen[0][slot]
+
+    def step(self, reference):
+        """End a cycle: read one slot, drop killed results, write the oldest, apply the takes."""
+        self.stages.append((self.slot, reference))
+        self.slot = (self.slot + 1) % SLOTS
+        kill = self.taken | self.allocated_before
+        self.stages = [(slot, ref) if slot not in kill else (None, ref)
+                       for slot, ref in self.stages]
+        if len(self.stages) == SWEEP_STAGES:
+            slot, ref = self.stages.pop(0)
+            if slot is not None:
+                if slot in self.cache.codes:
+                    self.keys[slot] = self.cache.rank_of(slot, ref)
+                else:
+                    self.keys[slot] = self.cache.top_rank()
+        for slot in self.taken:
+            self.keys[slot] = 0
+        self.allocated_before = self.allocated
+        self.allocated = set()
+        self.taken = set()
+        self.seen.append(list(self.keys))
+        self.seen.pop(0)
+        self.cycles += 1
+
+
 def replay(groups, policy, window, lag=1):
     """Look up each group with `window` - 1 older groups still pinned."""
     cache = Cache(policy, Future(groups) if policy == "opt" else None, lag)
@@ -222,19 +289,25 @@ def replay(groups, policy, window, lag=1):
     return cache.fetches
 
 
-def replay_front(groups, policy, window, lag=1, gap=16):
+def replay_front(groups, policy, window, lag=1, gap=16, sweep=False, pace=0.0):
     """Look up pairs of pages a cycle with victims only from two front entries.
 
     One listed slot a cycle moves into a free front entry, never while an unlink waits. It is
     the slot of the best rank (the hint), which is usable only every other cycle in a run of
     moves, or the oldest released slot when both entries were empty at the start of the
     cycle. A pair with a miss that finds no entry stalls. `gap` idle cycles follow each
-    group's lookups."""
+    group's lookups. With `pace`, a group is not looked up before its first query's turn at
+    `pace` cycles a query. With `sweep`, ranks come from a Sweep against the reference the
+    tags load with every pair that fires, in place of every rank recomputed at each move."""
     cache = Cache(policy, None, lag)
+    keys = Sweep(cache) if sweep else None
     front = []
-    state = {"unlinks": 0, "staged": False, "hinted": False, "entries": 0}
+    state = {"unlinks": 0, "staged": False, "hinted": False, "entries": 0, "cycle": 0,
+             "ref": 0, "ref_next": 0}
 
     def rank(slot):
+        if keys is not None:
+            return keys.hint_key(slot)
         if slot not in cache.codes:
             return 1 << 20
         return cache.rank_of(slot)
@@ -257,9 +330,17 @@ def replay_front(groups, policy, window, lag=1, gap=16):
                 front.append(slot)
         state["hinted"] = hinted
         state["entries"] = len(front)
+        if keys is not None:
+            keys.step(state["ref"])
+        state["ref"] = state["ref_next"]
+        state["cycle"] += 1
 
     held = []
+    queries = 0
     for number, group in enumerate(groups):
+        while pace and state["cycle"] < int(queries * pace):
+            move()
+        queries += group["queries"]
         cache.now = number
         cache.reference = group["code"]
         cache.history.append(group["code"])
@@ -281,12 +362,17 @@ def replay_front(groups, policy, window, lag=1, gap=16):
                     victim = next(victims)
                     front.remove(victim)
                     slots.append(cache.lookup(page, voxel, victim))
+                    if keys is not None:
+                        keys.take(victim, True)
                     continue
                 if slot in front:
                     front.remove(slot)
                 elif slot in cache.free:
                     pushed += 1
                 slots.append(cache.lookup(page, voxel))
+                if keys is not None:
+                    keys.take(slot, False)
+            state["ref_next"] = group["code"]
             move(pushed)
         held.append(slots)
         if len(held) >= window:
@@ -324,6 +410,12 @@ def main(argv=None):
                         help="take victims only from the release list's two front entries")
     parser.add_argument("--gap", type=int, default=16,
                         help="idle cycles after each group's lookups, with --front")
+    parser.add_argument("--sweep", action="store_true",
+                        help="with --front, keep the ranks in a one-slot-a-cycle sweep against "
+                        "the reference of each fired pair")
+    parser.add_argument("--pace", type=float, default=0.0,
+                        help="with --front, cycles a query before which a group is not looked "
+                        "up (0 for no pacing)")
     args = parser.parse_args(argv)
     windows = [int(w) for w in args.windows.split(",")]
     policies = args.policies.split(",")
@@ -340,8 +432,9 @@ def main(argv=None):
         results = {}
         for policy in policies:
             for window in windows:
-                if args.front:
-                    fetches = replay_front(groups, policy, window, args.lag, args.gap)
+                if args.front or args.sweep:
+                    fetches = replay_front(groups, policy, window, args.lag, args.gap,
+                                           args.sweep, args.pace)
                 else:
                     fetches = replay(groups, policy, window, args.lag)
                 ratio = fetches / max(distinct, 1)
