@@ -394,10 +394,12 @@ findings were confirmed by synthesis and fixed in the RTL.
        not stated. The release-order figures of the model and design
        differed without comment.
      - Missed target
-     - None in the design beyond the two attempts made. The description
-       gives the model's assumptions, the fetch counts behind 1.96 and 1.97,
-       and the design's figures, and the miss is a listed known issue.
-     - target_rate_cluster_all (make test), a listed known failure at 1.57
+     - The description gives the model's assumptions, the fetch counts
+       behind 1.96 and 1.97, and the design's figures. The distance class
+       was later replaced by the next-use key (DR-37 to DR-44), which meets
+       the target.
+     - target_rate_cluster_all (make test), a known failure at 1.57 with
+       the distance class, and passing at 1.48 with the key
    * - DR-35
      - It was not said what a clear or reset does to the hint and sweep
        stages, or which wins when a clear meets a move.
@@ -428,8 +430,8 @@ had only the requirements and the cache's description worked the key's
 arithmetic at its edges, the sweep against hits and allocations, the hint
 and sweep timing, and the model figures, without the RTL or the model. The
 findings were read against the description and, for DR-43, against the RTL.
-The key was not built, so no finding was checked by synthesis or a test, and
-the timing figures are the reviewer's estimates.
+The key was then built as the description states it, with the restructure
+of DR-37, and the last column names the run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -445,10 +447,13 @@ the timing figures are the reviewer's estimates.
        from 5 to 8 bits, and four levels then take an estimated 2.7 to
        3.3 ns against the 2.604 ns period (about 2.2 ns with classes).
      - Timing failure
-     - Open. Take the first code of each x line at or after R without a
-       compare, because Morton codes rise along x, and reduce the rest and
-       the hint with all-pairs compares and one-hot selects.
-     - Not built. make synth UNIT=ty_kvc would measure it
+     - The sweep's line stage takes the first code of each x line at or
+       after R without a compare, because Morton codes rise along x. The
+       write stage and both hint stages compare every pair of candidates
+       at once and select the winner one-hot.
+     - make synth UNIT=ty_kvc and make synth. The
+       assertions a_line_first and a_nearest check the selects against
+       plain minimum loops in every cache unit test and top-level test
    * - DR-38
      - The upper reference read as (R + 1)[47:13] marks every code of the
        next 8K block as far, and at R[47:13] all ones the increment wraps,
@@ -457,37 +462,42 @@ the timing figures are the reviewer's estimates.
      - Unclear description
      - The description now defines it as (R[47:13] + 1) mod 2^35, set to 1
        by a clear or reset, keeps c >= R in the near test and gives the
-       priority of the override keys.
-     - Not built
+       priority of the override keys. The RTL follows it.
+     - Assertion a_upper_ref (cache unit test, make test).
+       target_rate_cluster and target_rate_cluster_all measure the fetches
+       that depend on the near test. No test checks the keys directly
    * - DR-39
      - The key of a distance below 8 was not defined.
      - Unclear description
      - The description now gives key = 8 L + floor(8 d / 2^(L-1)) - 8, and
-       0 for d = 0.
-     - Not built
+       0 for d = 0. The RTL follows it.
+     - target_rate_cluster and target_rate_cluster_all (make test) measure
+       the fetches. No test checks the keys directly
    * - DR-40
      - No sweep stage forced the key of a slot without a valid tag, so after
        a clear the keys would come from unwritten voxels.
      - Unclear description
      - The description now registers the tag's valid bit with the voxel and
-       forces the top key in the key stage.
-     - Not built
+       forces the top key in the key stage, and the RTL does so.
+     - Cache unit test with flush and reset in mid-traffic (kvc, kvc_s7,
+       kvc_s11), attn_split and reset_fills (make test)
    * - DR-41
      - The stated cost left out the wider stage registers, a 35-bit
        incrementer and 27 leading-one encoders, about 1,050 flops in all.
      - Unclear description
-     - The description now gives the recomputed estimate.
-     - Not built
+     - The description now gives the cost that synthesis measured.
+     - make synth UNIT=ty_kvc
    * - DR-42
      - The model recomputes every key once a group, while the sweep compares
        keys computed against references up to 134 cycles apart. The
        expected 1.48 carries the offset measured with classes and has a
        margin of 0.02 to the target.
      - Missed target (risk)
-     - Open. The model should replay the one-slot-a-cycle sweep before the
-       projection is used. target_rate_cluster_all stays a listed known
-       failure.
-     - target_rate_cluster_all (make test)
+     - The model replays the sweep (``--sweep``), one slot a cycle against
+       the reference of each cycle, with the kills of the RTL and a hint two
+       cycles late. The key with 3 bits gives 1.46 there (1.45 paced at the
+       measured rate), against 1.45 without the sweep. The RTL fetched 1.48.
+     - target_rate_cluster_all (make test), which passes at 1.48
    * - DR-43
      - The description said that a hit pins its slot but not that an
        allocation does. Read literally, a filled page would be appended and
@@ -500,7 +510,8 @@ the timing figures are the reviewer's estimates.
    * - DR-44
      - The model table did not say which seeds its fetch counts come from.
      - Unclear description
-     - The description now names the seeds behind each row.
+     - The description now names the seeds behind each row, and the command
+       behind the sweep replay's table.
      - None
 
 Tychy-LHR review

@@ -335,8 +335,9 @@ reference written from the specification.
    * - ty_kvc
      - Random groups and selections against a memory model with long and
        out-of-order latency, flush and reset in mid-traffic, fills during
-       k = 32 gathers. kvc_dr01 plants the DR-01 fault on a copy and expects
-       corrupted rows
+       k = 32 gathers. kvc_dr01 plants the DR-01 fault on a copy, runs it
+       with the seeds of the three cache runs (1, 7 and 11) and expects
+       corrupted rows in at least one of them
    * - ty_topk
      - Random blocks at k = 8, 16 and 32 against a NumPy sort, with ties,
        fewer than k valid keys and queries of up to 30 blocks, output

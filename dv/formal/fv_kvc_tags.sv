@@ -16,7 +16,7 @@ module fv_kvc_tags
   input logic     [SLOT_W-1:0]          i_coord_done_slot,
   input logic                           i_kv_done_valid,
   input logic     [SLOT_W-1:0]          i_kv_done_slot,
-  input logic     [KVC_SLOTS-1:0][CLASS_W-1:0] i_class
+  input logic     [KVC_SLOTS-1:0][KEY_W-1:0] i_key
 );
 
   localparam int unsigned PIN_LIMIT = (1 << PIN_W) - 4;
@@ -52,7 +52,7 @@ module fv_kvc_tags
     .i_kv_done_slot    (i_kv_done_slot),
     .o_coord_ready     (coord_ready),
     .o_kv_ready        (kv_ready),
-    .i_class           (i_class),
+    .i_key             (i_key),
     .o_ref_valid       (),
     .o_ref_voxel       (),
     .o_take_valid      (),

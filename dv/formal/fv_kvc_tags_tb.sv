@@ -39,10 +39,10 @@ module fv_kvc_tags_tb;
 
   always #1 clk = !clk;
 
-  // Redraw one slot's distance class a cycle, as the sweep does, with any value
-  logic [KVC_SLOTS-1:0][CLASS_W-1:0] slot_class = '0;
+  // Redraw one slot's next-use key a cycle, as the sweep does, with any value
+  logic [KVC_SLOTS-1:0][KEY_W-1:0] slot_key = '0;
 
-  always @(negedge clk) slot_class[$urandom_range(KVC_SLOTS - 1)] = CLASS_W'($urandom);
+  always @(negedge clk) slot_key[$urandom_range(KVC_SLOTS - 1)] = KEY_W'($urandom);
 
   fv_kvc_tags u_fv (
     .i_clk             (clk),
@@ -57,7 +57,7 @@ module fv_kvc_tags_tb;
     .i_coord_done_slot (coord_done_slot),
     .i_kv_done_valid   (kv_done_valid),
     .i_kv_done_slot    (kv_done_slot),
-    .i_class           (slot_class)
+    .i_key             (slot_key)
   );
 
   // Record the pins and fills of the cycle that ends

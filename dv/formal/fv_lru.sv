@@ -12,7 +12,7 @@ module fv_lru
   input logic [1:0]                i_take_is_hit,
   input logic [2:0]                i_append_valid,
   input logic [2:0][SLOT_W-1:0]    i_append_slot,
-  input logic [KVC_SLOTS-1:0][CLASS_W-1:0] i_class
+  input logic [KVC_SLOTS-1:0][KEY_W-1:0] i_key
 );
 
   typedef logic [KVC_SLOTS-1:0] slot_vec_t;
@@ -40,7 +40,7 @@ module fv_lru
     .i_take_hit    (take_hit),
     .i_append_valid(i_append_valid),
     .i_append_slot (i_append_slot),
-    .i_class       (i_class),
+    .i_key         (i_key),
     .o_unlink_room (unlink_room),
     .o_front_valid (front_valid),
     .o_front_slot  (front_slot),

@@ -21,10 +21,10 @@ module fv_lru_tb;
 
   always #1 clk = !clk;
 
-  // Redraw one slot's distance class a cycle, as the sweep does, with any value
-  logic [KVC_SLOTS-1:0][CLASS_W-1:0] slot_class = '0;
+  // Redraw one slot's next-use key a cycle, as the sweep does, with any value
+  logic [KVC_SLOTS-1:0][KEY_W-1:0] slot_key = '0;
 
-  always @(negedge clk) slot_class[$urandom_range(KVC_SLOTS - 1)] = CLASS_W'($urandom);
+  always @(negedge clk) slot_key[$urandom_range(KVC_SLOTS - 1)] = KEY_W'($urandom);
 
   fv_lru u_fv (
     .i_clk         (clk),
@@ -35,7 +35,7 @@ module fv_lru_tb;
     .i_take_is_hit (take_is_hit),
     .i_append_valid(append_valid),
     .i_append_slot (append_slot),
-    .i_class           (slot_class)
+    .i_key             (slot_key)
   );
 
   // Drive each cycle after the registers have settled, from the harness's own view

@@ -145,8 +145,8 @@ module ty_kvc
   logic       [KVC_SLOTS-1:0]               coord_ready;
   logic       [KVC_SLOTS-1:0]               kv_ready;
 
-  // Slot events and distance classes
-  logic       [KVC_SLOTS-1:0][ CLASS_W-1:0] slot_class;
+  // Slot events and next-use keys
+  logic       [KVC_SLOTS-1:0][   KEY_W-1:0] slot_key;
   logic                                     ref_valid;
   voxel_key_t                               ref_voxel;
   logic       [          1:0]               take_valid;
@@ -176,7 +176,7 @@ module ty_kvc
       .i_kv_done_slot    (kv_done_slot),
       .o_coord_ready     (coord_ready),
       .o_kv_ready        (kv_ready),
-      .i_class           (slot_class),
+      .i_key             (slot_key),
       .o_ref_valid       (ref_valid),
       .o_ref_voxel       (ref_voxel),
       .o_take_valid      (take_valid),
@@ -187,7 +187,7 @@ module ty_kvc
       .o_tag_valid       (tag_valid)
   );
 
-  // Next-use distance classes
+  // Next-use keys
   ty_kvc_class u_class (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -201,7 +201,7 @@ module ty_kvc
       .i_alloc_off  (alloc_off),
       .i_alloc_voxel(ref_voxel),
       .i_tag_valid  (tag_valid),
-      .o_class      (slot_class)
+      .o_key        (slot_key)
   );
 
   // Fills

@@ -13,7 +13,7 @@ module ty_kvc_lru
     input logic [          1:0][KVC_SLOTS-1:0] i_take_hit,
     input logic [          2:0]                i_append_valid,
     input logic [          2:0][   SLOT_W-1:0] i_append_slot,
-    input logic [KVC_SLOTS-1:0][  CLASS_W-1:0] i_class,
+    input logic [KVC_SLOTS-1:0][    KEY_W-1:0] i_key,
 
     output logic                                o_unlink_room,
     output logic [    FRONT-1:0]                o_front_valid,
@@ -95,8 +95,9 @@ module ty_kvc_lru
   // Victim hint: best slot of each span of slots, then of the spans
   typedef struct packed {
     logic               valid;
-    logic [CLASS_W-1:0] rank;
+    logic [KEY_W-1:0]   rank;
     slot_t              slot;
+    logic [HINT_SPAN-1:0] hot;
   } bid_t;
 
   bid_t      [HINT_GROUPS-1:0] span_best;
@@ -106,6 +107,7 @@ module ty_kvc_lru
   slot_t                       rm_slot_r;
   logic                        hint_valid;
   slot_t                       hint_slot;
+  slot_vec_t                   hint_hot;
   logic                        hint_valid_r;
   slot_t                       hint_slot_r;
   slot_vec_t                   hint_hot_r;
@@ -332,39 +334,64 @@ module ty_kvc_lru
     end
   end
 
-  // Keep the better of two bids; the first one wins a tie, so the lower slot goes first
-  function automatic bid_t better(bid_t first, bid_t second);
-    return (first.valid && (!second.valid || first.rank >= second.rank)) ? first : second;
+  // A bid beats the ones before it when higher and the ones after it when at least as high, so
+  // the lowest slot wins a tie. Every pair is compared at once and the winner is selected one-hot,
+  // because a tree of 8-bit compares does not fit a cycle.
+  function automatic logic beats(logic [KEY_W:0] score, logic [KEY_W:0] other, logic tie);
+    return score > other || (tie && score == other);
   endfunction
 
-  // Pick the highest class in each span of listed slots, through a balanced tree
+  // Pick the highest key in each span of listed slots
   always_comb begin
     for (int g = 0; g < HINT_GROUPS; g++) begin
-      bid_t level[HINT_SPAN];
+      bid_t                 bids  [HINT_SPAN];
+      logic [KEY_W:0]       score [HINT_SPAN];
+      logic [HINT_SPAN-1:0] wins;
       for (int j = 0; j < HINT_SPAN; j++) begin
-        level[j].valid = listed_r[g*HINT_SPAN+j] && linked_r[g*HINT_SPAN+j];
-        level[j].rank  = i_class[g*HINT_SPAN+j];
-        level[j].slot  = slot_t'(g * HINT_SPAN + j);
+        bids[j].valid = listed_r[g*HINT_SPAN+j] && linked_r[g*HINT_SPAN+j];
+        bids[j].rank  = i_key[g*HINT_SPAN+j];
+        bids[j].slot  = slot_t'(g * HINT_SPAN + j);
+        bids[j].hot   = HINT_SPAN'(1) << j;
+        score[j]      = {bids[j].valid, bids[j].rank};
       end
-      for (int width = HINT_SPAN / 2; width >= 1; width = width / 2) begin
-        for (int j = 0; j < width; j++) level[j] = better(level[2*j], level[2*j+1]);
+      for (int j = 0; j < HINT_SPAN; j++) begin
+        wins[j] = 1'b1;
+        for (int m = 0; m < HINT_SPAN; m++) begin
+          if (m != j) wins[j] = wins[j] && beats(score[j], score[m], m > j);
+        end
       end
-      span_best[g] = level[0];
+      span_best[g] = '0;
+      for (int j = 0; j < HINT_SPAN; j++) begin
+        if (wins[j]) span_best[g] = span_best[g] | bids[j];
+      end
     end
   end
 
   // Reduce the spans, dropping a winner that left the list in the cycle before
   always_comb begin
-    bid_t level[HINT_GROUPS];
+    bid_t                   bids  [HINT_GROUPS];
+    logic [KEY_W:0]         score [HINT_GROUPS];
+    logic [HINT_GROUPS-1:0] wins;
     for (int g = 0; g < HINT_GROUPS; g++) begin
-      level[g] = span_r[g];
-      level[g].valid = span_valid_r[g] && !(rm_valid_r && rm_slot_r == span_r[g].slot);
+      bids[g] = span_r[g];
+      bids[g].valid = span_valid_r[g] && !(rm_valid_r && rm_slot_r == span_r[g].slot);
+      score[g] = {bids[g].valid, bids[g].rank};
     end
-    for (int width = HINT_GROUPS / 2; width >= 1; width = width / 2) begin
-      for (int g = 0; g < width; g++) level[g] = better(level[2*g], level[2*g+1]);
+    for (int g = 0; g < HINT_GROUPS; g++) begin
+      wins[g] = bids[g].valid;
+      for (int m = 0; m < HINT_GROUPS; m++) begin
+        if (m != g) wins[g] = wins[g] && beats(score[g], score[m], m > g);
+      end
     end
-    hint_valid = level[0].valid;
-    hint_slot  = level[0].slot;
+    hint_valid = |wins;
+    hint_slot  = '0;
+    hint_hot   = '0;
+    for (int g = 0; g < HINT_GROUPS; g++) begin
+      if (wins[g]) begin
+        hint_slot = hint_slot | bids[g].slot;
+        hint_hot[g*HINT_SPAN+:HINT_SPAN] = bids[g].hot;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -380,10 +407,10 @@ module ty_kvc_lru
   end
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < HINT_GROUPS; g++) span_r[g] <= span_best[g];
+    span_r      <= span_best;
     rm_slot_r   <= rm_node[SLOT_W-1:0];
     hint_slot_r <= hint_slot;
-    hint_hot_r  <= slot_vec_t'(1) << hint_slot;
+    hint_hot_r  <= hint_hot;
   end
 
   // Pointers and membership; a clear links every slot in slot order
@@ -483,6 +510,9 @@ module ty_kvc_lru
   a_take_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     &i_take_valid |-> i_take_slot[0] != i_take_slot[1]);
+  a_hint_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    hint_valid_r |-> hint_hot_r == slot_vec_t'(1) << hint_slot_r);
   a_pop_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     pop |-> |(pop_hot & listed_r & linked_r));

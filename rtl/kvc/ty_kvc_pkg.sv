@@ -11,9 +11,14 @@ package ty_kvc_pkg;
   localparam int unsigned FRONT = 2;
   localparam int unsigned UNLINK_DEPTH = 4;
 
-  // Next-use distance classes: bit lengths up to the cap, and one above it for no further use
-  localparam int unsigned CLASS_W = 4;
-  localparam int unsigned CLASS_CAP = 14;
+  // Next-use keys: the bit length of the Morton distance and the three bits below its leading
+  // one, then one key for a far use and one for no further use
+  localparam int unsigned KEY_FRACTION_W = 3;
+  localparam int unsigned KEY_LENGTH_CAP = 14;
+  localparam int unsigned KEY_W = 4 + KEY_FRACTION_W;
+  localparam int unsigned KEY_FAR = KEY_LENGTH_CAP << KEY_FRACTION_W;
+  localparam int unsigned KEY_NONE = (KEY_LENGTH_CAP + 1) << KEY_FRACTION_W;
+  localparam int unsigned NEAR_W = KEY_LENGTH_CAP - 1;
   localparam int unsigned HINT_SPAN = KVC_SLOTS < 8 ? KVC_SLOTS : 8;
   localparam int unsigned HINT_GROUPS = KVC_SLOTS / HINT_SPAN;
 

@@ -30,7 +30,7 @@ module ty_kvc_tags
     output logic [KVC_SLOTS-1:0] o_coord_ready,
     output logic [KVC_SLOTS-1:0] o_kv_ready,
 
-    input  logic       [KVC_SLOTS-1:0][ CLASS_W-1:0] i_class,
+    input  logic       [KVC_SLOTS-1:0][   KEY_W-1:0] i_key,
     output logic                                     o_ref_valid,
     output voxel_key_t                               o_ref_voxel,
     output logic       [          1:0]               o_take_valid,
@@ -98,7 +98,7 @@ module ty_kvc_tags
       .i_take_hit    (l1_hit_r),
       .i_append_valid(append),
       .i_append_slot (append_slot),
-      .i_class       (i_class),
+      .i_key         (i_key),
       .o_unlink_room (unlink_room),
       .o_front_valid (front_valid),
       .o_front_slot  (front_slot),
@@ -273,7 +273,7 @@ module ty_kvc_tags
   assign o_coord_ready = coord_ready_r;
   assign o_kv_ready    = kv_ready_r;
 
-  // Slot events for the distance classes
+  // Slot events for the next-use keys
   assign o_ref_valid   = fire;
   assign o_ref_voxel   = l1_r.voxel;
   assign o_take_valid  = take;

@@ -2,7 +2,8 @@
 """Run the cache testbench against copies of the RTL that carry deliberate test bugs.
 
 Each planted bug is applied to a copy under build/, never to rtl/. The copy's assertions
-become cover statements, so the testbench's own data checks must catch the bug.
+become cover statements, so the testbench's own data checks must catch the bug. The copy runs
+with the seeds of the cache unit runs, and a bug counts as caught when one of them reports it.
 """
 
 import argparse
@@ -60,26 +61,33 @@ def make_copy(name, source, edits, out):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="1,7,11",
+                        help="seeds of the cache unit runs; a bug is caught when any run reports it")
     parser.add_argument("--queries", type=int, default=300)
     args = parser.parse_args()
 
     out = ROOT / "build" / "unit" / "kvc_planted"
+    seeds = [int(seed) for seed in args.seeds.split(",")]
     failures = 0
     for name, source, edits, expect in PLANTED:
         print(f"{name}: building a copy with the deliberate test bug in {source}", flush=True)
         flist = make_copy(name, source, edits, out)
-        log_path = flist.parent / "sim.log"
-        with open(log_path, "w") as log:
-            run = subprocess.run(
-                [str(SIM_RUN), "--random-start", "ty_kvc", str(flist), "tb_kvc", str(args.seed),
-                 f"+queries={args.queries}"],
-                cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
-        text = log_path.read_text(errors="replace")
-        hits = len(re.findall(expect, text))
-        caught = run.returncode != 0 and hits > 0
-        print(f"{name}: exit {run.returncode}, {hits} data errors matching '{expect}': "
-              f"{'caught' if caught else 'NOT caught'} (log {log_path.relative_to(ROOT)})",
+        caught = False
+        for seed in seeds:
+            log_path = flist.parent / f"sim_{seed}.log"
+            with open(log_path, "w") as log:
+                run = subprocess.run(
+                    [str(SIM_RUN), "--random-start", "ty_kvc", str(flist), "tb_kvc", str(seed),
+                     f"+queries={args.queries}"],
+                    cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
+            text = log_path.read_text(errors="replace")
+            hits = len(re.findall(expect, text))
+            found = run.returncode != 0 and hits > 0
+            caught = caught or found
+            print(f"{name}: seed {seed}, exit {run.returncode}, {hits} data errors matching "
+                  f"'{expect}': {'caught' if found else 'not caught'} "
+                  f"(log {log_path.relative_to(ROOT)})", flush=True)
+        print(f"{name}: {'caught' if caught else 'NOT caught'} by the runs of seeds {args.seeds}",
               flush=True)
         failures += not caught
     print("PASS" if failures == 0 else f"FAIL: {failures} planted bugs not caught")
