@@ -68,8 +68,8 @@ module ty_kvc_cand
   list_row_t                      w2_row_r;
   logic                           w2_ready;
 
-  logic                           out_valid_r;
-  logic                           out_free;
+  cand_blk_t                      cand;
+  logic                           out_ready;
 
   assign cur_rows  = GROUP_PAGES_W'(({1'b0, cur_r.n_pages} + 1'b1) >> 1);
   assign cur_empty = cur_r.n_pages == '0;
@@ -166,42 +166,45 @@ module ty_kvc_cand
     end
   end
 
-  // Output register
-  assign out_free = !out_valid_r || i_cand_ready;
-  assign w2_ready = !w2_valid_r || out_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      out_valid_r <= 1'b0;
-    end else if (out_free) begin
-      out_valid_r <= w2_valid_r;
+  // Form the block from the coordinates read in the cycle before
+  always_comb begin
+    cand.query  = w2_meta_r.query;
+    cand.first  = w2_meta_r.first;
+    cand.last   = w2_meta_r.last;
+    cand.capped = w2_meta_r.capped;
+    for (int l = 0; l < DIST_LANES; l++) begin
+      automatic int unsigned e = l / PAGE_POINTS;
+      automatic int unsigned p = l % PAGE_POINTS;
+      automatic logic [POS_BITS-1:0] rec = i_coord_data[e][p*POS_BITS+:POS_BITS];
+      cand.cand[l].valid = !w2_meta_r.empty && (e == 0 || w2_meta_r.two)
+                        && PAGE_CNT_W'(p) < w2_row_r[e].use_count;
+      cand.cand[l].x     = rec[0*COORD_W+:COORD_W];
+      cand.cand[l].y     = rec[1*COORD_W+:COORD_W];
+      cand.cand[l].z     = rec[2*COORD_W+:COORD_W];
+      cand.cand[l].idx   = rec[3*COORD_W+:COORD_W];
+      cand.cand[l].slot  = w2_row_r[e].slot;
+      cand.cand[l].pos   = PAGE_POS_W'(p);
+      cand.cand[l].off   = w2_row_r[e].off;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (out_free && w2_valid_r) begin
-      o_cand.query  <= w2_meta_r.query;
-      o_cand.first  <= w2_meta_r.first;
-      o_cand.last   <= w2_meta_r.last;
-      o_cand.capped <= w2_meta_r.capped;
-      for (int l = 0; l < DIST_LANES; l++) begin
-        automatic int unsigned e = l / PAGE_POINTS;
-        automatic int unsigned p = l % PAGE_POINTS;
-        automatic logic [POS_BITS-1:0] rec = i_coord_data[e][p*POS_BITS+:POS_BITS];
-        o_cand.cand[l].valid <= !w2_meta_r.empty && (e == 0 || w2_meta_r.two)
-                             && PAGE_CNT_W'(p) < w2_row_r[e].use_count;
-        o_cand.cand[l].x <= rec[0*COORD_W+:COORD_W];
-        o_cand.cand[l].y <= rec[1*COORD_W+:COORD_W];
-        o_cand.cand[l].z <= rec[2*COORD_W+:COORD_W];
-        o_cand.cand[l].idx <= rec[3*COORD_W+:COORD_W];
-        o_cand.cand[l].slot <= w2_row_r[e].slot;
-        o_cand.cand[l].pos <= PAGE_POS_W'(p);
-        o_cand.cand[l].off <= w2_row_r[e].off;
-      end
-    end
-  end
+  // Register the output in a skid slice. Its ready is a register, so the port's ready reaches
+  // only the slice and not the walk, whose enables fan out over wide registers.
+  assign w2_ready = !w2_valid_r || out_ready;
 
-  assign o_cand_valid = out_valid_r;
+  ty_skid #(
+      .DATA_W($bits(cand_blk_t))
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(w2_valid_r),
+      .o_ready(out_ready),
+      .i_data (cand),
+      .o_valid(o_cand_valid),
+      .i_ready(i_cand_ready),
+      .o_data (o_cand)
+  );
 
 `ifndef SYNTHESIS
   a_cand_hold :
