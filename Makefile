@@ -120,7 +120,8 @@ PNR_DIR   := $(SYNTH_DIR)/pnr
 # ty_kvc is synthesized with its modules kept and proved module by module, because no flat proof of
 # it ended. ty_kvc_banks drives its macros from its ports through muxes and is proved without the
 # check for glitches. The top step lets the unknown of an 11-entry FIFO's read past its end take any
-# value, because only the reset keeps that index in range and no proof from reset ended.
+# value, because no equivalence proof from reset ended. The formal proof sel_store (make formal)
+# shows that the FIFO's indices stay inside its entries from reset, so that read is never used.
 PROOF_MODULES_ty_kvc         := ty_kvc_lru ty_kvc_tags ty_kvc_class ty_kvc_fill ty_kvc_banks \
   ty_kvc_list ty_kvc_group ty_kvc_cand ty_kvc_gather
 PROOF_NO_GLITCH_CHECK_ty_kvc := ty_kvc_banks

@@ -16,9 +16,11 @@ dv/formal/fv_cmd.sv
 dv/formal/fv_lru_shape.sv
 dv/formal/fv_lru.sv
 dv/formal/fv_kvc_tags.sv
+dv/formal/fv_sel_store.sv
 dv/formal/fv_queue_tb.sv
 dv/formal/fv_axi_rd_tb.sv
 dv/formal/fv_axi_wr_tb.sv
 dv/formal/fv_cmd_tb.sv
 dv/formal/fv_lru_tb.sv
 dv/formal/fv_kvc_tags_tb.sv
+dv/formal/fv_sel_store_tb.sv

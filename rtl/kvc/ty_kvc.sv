@@ -410,6 +410,11 @@ module ty_kvc
     !clear && o_fill_req_valid && !i_fill_req_ready |=> o_fill_req_valid && $stable(
       o_fill_req
   ));
+  // The proof by hierarchy takes the store's read past its last entry as don't care, which holds
+  // only while both indices stay inside the 11 entries
+  a_sel_store_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(u_sel_store.rd_ptr_r) < SEL_STORE_DEPTH && int'(u_sel_store.wr_ptr_r) < SEL_STORE_DEPTH);
   a_outputs_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_exp_ready && !o_page_ready && !o_fill_req_valid
     && !o_cand_valid && !o_sel_ready && !o_k_valid && !o_vreq_ready && !o_v_valid);

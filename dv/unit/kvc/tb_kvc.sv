@@ -937,4 +937,12 @@ module tb_kvc;
     $finish;
   end
 
+  // Keep the selection store's indices inside its entries once reset has been seen
+  s_sel_store_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(u_dut.u_sel_store.rd_ptr_r) < ty_kvc_pkg::SEL_STORE_DEPTH
+      && int'(u_dut.u_sel_store.wr_ptr_r) < ty_kvc_pkg::SEL_STORE_DEPTH)
+  else $error("selection store index out of range: read %0d, write %0d",
+              u_dut.u_sel_store.rd_ptr_r, u_dut.u_sel_store.wr_ptr_r);
+
 endmodule
