@@ -451,9 +451,11 @@ of DR-37, and the last column names the run that covers each finding.
        after R without a compare, because Morton codes rise along x. The
        write stage and both hint stages compare every pair of candidates
        at once and select the winner one-hot.
-     - make synth UNIT=ty_kvc and make synth. The
-       assertions a_line_first and a_nearest check the selects against
-       plain minimum loops in every cache unit test and top-level test
+     - make synth UNIT=ty_kvc at commit 585bbe7: +255.7 ps before repair
+       and +35.6 ps after the layout estimate, with no path of the key or
+       the hint among the ten worst. The assertions a_line_first and
+       a_nearest check the selects against plain minimum loops in every
+       cache unit test and top-level test
    * - DR-38
      - The upper reference read as (R + 1)[47:13] marks every code of the
        next 8K block as far, and at R[47:13] all ones the increment wraps,
@@ -485,7 +487,8 @@ of DR-37, and the last column names the run that covers each finding.
      - The stated cost left out the wider stage registers, a 35-bit
        incrementer and 27 leading-one encoders, about 1,050 flops in all.
      - Unclear description
-     - The description now gives the cost that synthesis measured.
+     - The description now gives the cost that synthesis measured, about
+       1,200 to 1,300 registers for the key against the estimate of 1,050.
      - make synth UNIT=ty_kvc
    * - DR-42
      - The model recomputes every key once a group, while the sweep compares

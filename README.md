@@ -124,17 +124,20 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-The rate and MAC figures are those of commit cde669c (make test).
+The rate and page fetch figures are those of commit 585bbe7, the first
+RTL with the next-use key, and so are the MAC figures of target_mac and
+target_mac_cluster. The other MAC figures are those of commit cde669c
+(make test).
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.52 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.25 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.31 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 20.25 (missed) | 1.45 | 86.8 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.76 | 1.58 (missed) | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.76 | 1.00 | 87.0 % | target_rate, target_mac |
-| Ground, one query for four points | 21.06 (missed) | 1.05 | | target_rate_sparse |
+| Lidar sweep | 11.55 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.26 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.36 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 19.86 (missed) | 1.41 | 88.0 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.51 | 1.47 | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.81 | 1.00 | 86.2 % | target_rate, target_mac |
+| Ground, one query for four points | 20.97 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -152,7 +155,7 @@ The rate and MAC figures are those of commit cde669c (make test).
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.7 %, 23 of 23 cover points, at commit d40b8f9 | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived, at commit d40b8f9 | make mutants |
-| Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12, at commit d40b8f9 | make formal |
+| Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit 8f0bdcd (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +3.5 ps, layout estimate +13.9 ps, 1,655,947 cells, at commit cde669c | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_regs, ty_kvc and ty_attn, whose RTL changed, at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
@@ -163,27 +166,19 @@ The rate and MAC figures are those of commit cde669c (make test).
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 20.25 cycles a query. The cache fetches 1.45 times the
-  distinct pages, and at that ratio the read port must carry 16.9 beats a
-  query (12.3 with every page fetched once). The read port meets 16 cycles a
-  query only below a ratio of 1.36, and the replacement model's best
-  possible order gives 1.34. The test is a listed known failure.
+  the query rate at 19.86 cycles a query. The cache fetches 1.41 times the
+  distinct pages with the next-use key, and at that ratio the read port must
+  carry 16.4 beats a query (12.3 with every page fetched once). The read
+  port meets 16 cycles a query only below a ratio of 1.36, and the
+  replacement model's best possible order gives 1.34. The test is a listed
+  known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
-  the cache fetches 1.58 times the distinct pages against the target of
-  1.5, after three approaches to the replacement. The query rate holds at
-  13.76 cycles a query. In the replacement model (dv/model/kvc_policy.py,
-  seed 64, victims from the front entries) the distance classes give 1.54,
-  a next-use key of the bit length of the Morton distance 1.50, with one,
-  two or three bits below its leading one 1.47, 1.45 and 1.45, and the best
-  possible order 1.43. The key with three bits is described and reviewed
-  but not built: its review estimates that the wider compares miss the
-  clock in the victim hint unless the trees are rebuilt (DR-37), and that
-  the sweep's lag may eat the margin of 0.02 that is left once the design's
-  usual excess of 0.03 over the model is added (DR-42).
-  The test is a listed known failure.
+  the next-use key meets the fetch target at 1.47 (1,509 fetches over 1,024
+  distinct pages), with only 0.03 to spare. The replacement model's sweep
+  replay gave 1.46 for it, and the distance class it replaced fetched 1.57.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
-  read port cannot carry 16 cycles a query. The test, at 21.06 cycles a
+  read port cannot carry 16 cycles a query. The test, at 20.97 cycles a
   query, is a listed known failure.
 - Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
   749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
@@ -216,8 +211,10 @@ The rate and MAC figures are those of commit cde669c (make test).
   1.1 ps at BC. syn/README.rst gives the figures of every layout.
 - ty_kvc is proved equal to its RTL by hierarchy with two weakened steps:
   ty_kvc_banks without the glitch check, and the top with the read of one
-  FIFO past its end taken as don't care, because only the reset keeps its
-  index in range and no proof from reset ended within 1,800 s.
+  FIFO past its end taken as don't care, because no equivalence proof from
+  reset ended within 1,800 s. The formal proof sel_store (make formal)
+  shows that the FIFO's indices stay inside its 11 entries from reset, so
+  that read is never used.
 - No routed netlist has been simulated.
 
 # Tychy-LHR 1.0
