@@ -399,7 +399,7 @@ findings were confirmed by synthesis and fixed in the RTL.
        was later replaced by the next-use key (DR-37 to DR-44), which meets
        the target.
      - target_rate_cluster_all (make test), a known failure at 1.57 with
-       the distance class, and passing at 1.48 with the key
+       the distance class, and passing at 1.47 with the key
    * - DR-35
      - It was not said what a clear or reset does to the hint and sweep
        stages, or which wins when a clear meets a move.
@@ -499,8 +499,8 @@ of DR-37, and the last column names the run that covers each finding.
      - The model replays the sweep (``--sweep``), one slot a cycle against
        the reference of each cycle, with the kills of the RTL and a hint two
        cycles late. The key with 3 bits gives 1.46 there (1.45 paced at the
-       measured rate), against 1.45 without the sweep. The RTL fetched 1.48.
-     - target_rate_cluster_all (make test), which passes at 1.48
+       measured rate), against 1.45 without the sweep. The RTL fetched 1.47.
+     - target_rate_cluster_all (make test), which passes at 1.47
    * - DR-43
      - The description said that a hit pins its slot but not that an
        allocation does. Read literally, a filled page would be appended and
