@@ -178,13 +178,13 @@ module ty_kvc_cand
       automatic logic [POS_BITS-1:0] rec = i_coord_data[e][p*POS_BITS+:POS_BITS];
       cand.cand[l].valid = !w2_meta_r.empty && (e == 0 || w2_meta_r.two)
                         && PAGE_CNT_W'(p) < w2_row_r[e].use_count;
-      cand.cand[l].x     = rec[0*COORD_W+:COORD_W];
-      cand.cand[l].y     = rec[1*COORD_W+:COORD_W];
-      cand.cand[l].z     = rec[2*COORD_W+:COORD_W];
-      cand.cand[l].idx   = rec[3*COORD_W+:COORD_W];
-      cand.cand[l].slot  = w2_row_r[e].slot;
-      cand.cand[l].pos   = PAGE_POS_W'(p);
-      cand.cand[l].off   = w2_row_r[e].off;
+      cand.cand[l].x = rec[0*COORD_W+:COORD_W];
+      cand.cand[l].y = rec[1*COORD_W+:COORD_W];
+      cand.cand[l].z = rec[2*COORD_W+:COORD_W];
+      cand.cand[l].idx = rec[3*COORD_W+:COORD_W];
+      cand.cand[l].slot = w2_row_r[e].slot;
+      cand.cand[l].pos = PAGE_POS_W'(p);
+      cand.cand[l].off = w2_row_r[e].off;
     end
   end
 

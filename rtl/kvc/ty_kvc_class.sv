@@ -81,46 +81,46 @@ module ty_kvc_class
   endfunction
 
   // Slot state
-  uvoxel_t [  KVC_SLOTS-1:0]              voxel_r;
-  key_t                                   key_r          [KVC_SLOTS];
-  code_t                                  ref_r;
-  upper_t                                 upper_r;
+  uvoxel_t [  KVC_SLOTS-1:0]      voxel_r;
+  key_t                           key_r         [KVC_SLOTS];
+  code_t                          ref_r;
+  upper_t                         upper_r;
 
   // Allocations wait one cycle with the page voxel of each lane
-  logic    [            1:0]              alloc_valid_r;
-  slot_t   [            1:0]              alloc_slot_r;
-  uvoxel_t [            1:0]              page_voxel_r;
-  uvoxel_t                                alloc_voxel;
-  logic    [OFFSET_SPAN-1:0][        2:0] delta_up;
-  logic    [OFFSET_SPAN-1:0][        2:0] delta_down;
+  logic    [            1:0]      alloc_valid_r;
+  slot_t   [            1:0]      alloc_slot_r;
+  uvoxel_t [            1:0]      page_voxel_r;
+  uvoxel_t                        alloc_voxel;
+  logic    [OFFSET_SPAN-1:0][2:0] delta_up;
+  logic    [OFFSET_SPAN-1:0][2:0] delta_down;
 
   // Sweep stages
-  slot_t                                  sweep_slot_r;
-  logic    [     STAGES-1:0]              stage_valid_r;
-  slot_t   [     STAGES-1:0]              stage_slot_r;
-  logic    [            2:0]              stage_known_r;
-  uvoxel_t                                center_r;
-  code_t                                  ref_1_r;
-  upper_t                                 upper_1_r;
-  ucoord_t [            2:0][        2:0] axis_r;
-  logic    [            2:0][        2:0] axis_in_r;
-  code_t                                  ref_2_r;
-  upper_t                                 upper_2_r;
-  logic    [    OFFSETS-1:0]              usable_r;
-  logic    [    OFFSETS-1:0]              near_r;
-  near_t   [    OFFSETS-1:0]              distance_r;
-  logic    [    OFFSETS-1:0]              usable_3_r;
-  key_t    [    OFFSETS-1:0]              code_key_r;
-  key_t    [      LINES-1:0]              line_r;
-  key_t    [      LINES-1:0]              line_nxt;
-  logic    [     STAGES-1:0]              stage_kill;
-  logic    [    OFFSETS-1:0]              usable_nxt;
-  logic    [    OFFSETS-1:0]              near_nxt;
-  near_t   [    OFFSETS-1:0]              distance_nxt;
-  key_t                                   nearest;
-  uvoxel_t                                ref_voxel;
-  code_t                                  ref_code;
-  logic                                   read_kill;
+  slot_t                          sweep_slot_r;
+  logic    [     STAGES-1:0]      stage_valid_r;
+  slot_t   [     STAGES-1:0]      stage_slot_r;
+  logic    [            2:0]      stage_known_r;
+  uvoxel_t                        center_r;
+  code_t                          ref_1_r;
+  upper_t                         upper_1_r;
+  ucoord_t [            2:0][2:0] axis_r;
+  logic    [            2:0][2:0] axis_in_r;
+  code_t                          ref_2_r;
+  upper_t                         upper_2_r;
+  logic    [    OFFSETS-1:0]      usable_r;
+  logic    [    OFFSETS-1:0]      near_r;
+  near_t   [    OFFSETS-1:0]      distance_r;
+  logic    [    OFFSETS-1:0]      usable_3_r;
+  key_t    [    OFFSETS-1:0]      code_key_r;
+  key_t    [      LINES-1:0]      line_r;
+  key_t    [      LINES-1:0]      line_nxt;
+  logic    [     STAGES-1:0]      stage_kill;
+  logic    [    OFFSETS-1:0]      usable_nxt;
+  logic    [    OFFSETS-1:0]      near_nxt;
+  near_t   [    OFFSETS-1:0]      distance_nxt;
+  key_t                           nearest;
+  uvoxel_t                        ref_voxel;
+  code_t                          ref_code;
+  logic                           read_kill;
 
   // Load the reference and its upper part plus one with each pair that leaves the decision stage
   assign ref_voxel = unsigned_of(i_ref_voxel);

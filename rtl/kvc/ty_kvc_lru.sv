@@ -94,9 +94,9 @@ module ty_kvc_lru
 
   // Victim hint: best slot of each span of slots, then of the spans
   typedef struct packed {
-    logic               valid;
-    logic [KEY_W-1:0]   rank;
-    slot_t              slot;
+    logic                 valid;
+    logic [KEY_W-1:0]     rank;
+    slot_t                slot;
     logic [HINT_SPAN-1:0] hot;
   } bid_t;
 
@@ -344,8 +344,8 @@ module ty_kvc_lru
   // Pick the highest key in each span of listed slots
   always_comb begin
     for (int g = 0; g < HINT_GROUPS; g++) begin
-      bid_t                 bids  [HINT_SPAN];
-      logic [KEY_W:0]       score [HINT_SPAN];
+      bid_t                 bids [HINT_SPAN];
+      logic [      KEY_W:0] score[HINT_SPAN];
       logic [HINT_SPAN-1:0] wins;
       for (int j = 0; j < HINT_SPAN; j++) begin
         bids[j].valid = listed_r[g*HINT_SPAN+j] && linked_r[g*HINT_SPAN+j];
@@ -369,8 +369,8 @@ module ty_kvc_lru
 
   // Reduce the spans, dropping a winner that left the list in the cycle before
   always_comb begin
-    bid_t                   bids  [HINT_GROUPS];
-    logic [KEY_W:0]         score [HINT_GROUPS];
+    bid_t                   bids [HINT_GROUPS];
+    logic [        KEY_W:0] score[HINT_GROUPS];
     logic [HINT_GROUPS-1:0] wins;
     for (int g = 0; g < HINT_GROUPS; g++) begin
       bids[g] = span_r[g];

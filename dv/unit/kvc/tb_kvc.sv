@@ -942,7 +942,11 @@ module tb_kvc;
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(u_dut.u_sel_store.rd_ptr_r) < ty_kvc_pkg::SEL_STORE_DEPTH
       && int'(u_dut.u_sel_store.wr_ptr_r) < ty_kvc_pkg::SEL_STORE_DEPTH)
-  else $error("selection store index out of range: read %0d, write %0d",
-              u_dut.u_sel_store.rd_ptr_r, u_dut.u_sel_store.wr_ptr_r);
+  else
+    $error(
+        "selection store index out of range: read %0d, write %0d",
+        u_dut.u_sel_store.rd_ptr_r,
+        u_dut.u_sel_store.wr_ptr_r
+    );
 
 endmodule
