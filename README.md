@@ -158,8 +158,8 @@ target_mac_cluster. The other MAC figures are those of commit cde669c
 | Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit 8f0bdcd (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +3.5 ps, layout estimate +13.9 ps, 1,655,947 cells, at commit cde669c | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_regs, ty_kvc and ty_attn, whose RTL changed, at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | all 12, ty_regs, ty_kvc and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit 8f0bdcd (setup +441.8 ps and hold +36.5 ps at WC, +575.2 ps and +14.5 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc's layout of 8f0bdcd against the RTL of e91b19a (make pnr-equiv UNIT=ty_kvc), ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes at commit cde669c (attn_k8_single_page, 222 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit cde669c | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, both blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 40.1 minutes of wall time and 140.0 minutes of CPU time on 8 cores, at commit d40b8f9; no 8-core run of this commit was made, and the last one, before Tychy-LHR's coverage and proofs, took 22.8 minutes | .ci/run |
