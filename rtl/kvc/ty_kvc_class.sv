@@ -98,7 +98,7 @@ module ty_kvc_class
   slot_t                          sweep_slot_r;
   logic    [     STAGES-1:0]      stage_valid_r;
   slot_t   [     STAGES-1:0]      stage_slot_r;
-  logic    [            2:0]      stage_known_r;
+  logic    [     STAGES-1:0]      stage_known_r;
   uvoxel_t                        center_r;
   code_t                          ref_1_r;
   upper_t                         upper_1_r;
@@ -209,8 +209,7 @@ module ty_kvc_class
     ref_1_r          <= ref_r;
     upper_1_r        <= upper_r;
     for (int s = 1; s < STAGES; s++) stage_slot_r[s] <= stage_slot_r[s-1];
-    stage_known_r[1] <= stage_known_r[0];
-    stage_known_r[2] <= stage_known_r[1];
+    for (int s = 1; s < STAGES; s++) stage_known_r[s] <= stage_known_r[s-1];
   end
 
   // Stage 2: one below, the voxel and one above on each axis, flagged inside the grid
@@ -255,7 +254,7 @@ module ty_kvc_class
 
   // Stage 4: the key of each neighbor, the unusable and far ones first
   always_ff @(posedge i_clk) begin
-    usable_3_r <= usable_r;
+    usable_3_r <= usable_r & {OFFSETS{stage_known_r[2]}};
     for (int o = 0; o < OFFSETS; o++) begin
       if (!stage_known_r[2] || !usable_r[o]) begin
         code_key_r[o] <= key_t'(KEY_NONE);
@@ -292,6 +291,8 @@ module ty_kvc_class
     for (int l = 0; l < LINES; l++) nearest = nearest | ({KEY_W{wins[l]}} & line_r[l]);
   end
 
+  // Force the top key for a slot without a tag again at the write. Its voxel was never written,
+  // and in a netlist started from unknown values the selects above would carry those unknowns.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       for (int s = 0; s < KVC_SLOTS; s++) key_r[s] <= key_t'(KEY_NONE);
@@ -302,7 +303,7 @@ module ty_kvc_class
           key_r[s] <= '0;
         end else if (stage_valid_r[STAGES-1] && !stage_kill[STAGES-1]
                      && stage_slot_r[STAGES-1] == slot_t'(s)) begin
-          key_r[s] <= nearest;
+          key_r[s] <= stage_known_r[STAGES-1] ? nearest : key_t'(KEY_NONE);
         end
       end
     end
