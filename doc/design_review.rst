@@ -480,9 +480,11 @@ of DR-37, and the last column names the run that covers each finding.
        a clear the keys would come from unwritten voxels.
      - Unclear description
      - The description now registers the tag's valid bit with the voxel and
-       forces the top key in the key stage, and the RTL does so.
+       forces the top key in the key stage. The RTL does so, and forces it
+       again at the write, because the gate-level run of the first netlist
+       carried the unknown voxel through the later selects.
      - Cache unit test with flush and reset in mid-traffic (kvc, kvc_s7,
-       kvc_s11), attn_split and reset_fills (make test)
+       kvc_s11), attn_split and reset_fills (make test), make gate-test
    * - DR-41
      - The stated cost left out the wider stage registers, a 35-bit
        incrementer and 27 leading-one encoders, about 1,050 flops in all.

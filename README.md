@@ -155,13 +155,13 @@ target_mac_cluster. The other MAC figures are those of commit cde669c
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.7 %, 23 of 23 cover points, at commit d40b8f9 | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived, at commit d40b8f9 | make mutants |
-| Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit 8f0bdcd (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.5 ps, layout estimate +3.8 ps, 1,668,083 cells, at commit 8f0bdcd | make synth |
+| Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit bd42a49 (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.6 ps, layout estimate +2.4 ps, 1,669,147 cells, at commit bd42a49 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit 8f0bdcd (setup +441.8 ps and hold +36.5 ps at WC, +575.2 ps and +14.5 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc's layout of 8f0bdcd against the RTL of e91b19a (make pnr-equiv UNIT=ty_kvc), ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
-| Top-level test on the synthesized netlist | passes | passes at commit cde669c (attn_k8_single_page, 222 s) | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commit cde669c | make gate-reset |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit bd42a49 (setup +395.1 ps and hold +22.2 ps at WC, +543.8 ps and +10.7 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc at bd42a49, ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
+| Top-level test on the synthesized netlist | passes | passes at commit bd42a49 (attn_k8_single_page, 182 s); the netlist of 8f0bdcd failed with an unknown valid output, which bd42a49 fixes | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commits 8f0bdcd and bd42a49 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, both blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 40.1 minutes of wall time and 140.0 minutes of CPU time on 8 cores, at commit d40b8f9; no 8-core run of this commit was made, and the last one, before Tychy-LHR's coverage and proofs, took 22.8 minutes | .ci/run |
 ## Known issues
 
@@ -202,8 +202,8 @@ target_mac_cluster. The other MAC figures are those of commit cde669c
   places its slow adders in a different stage on each run, so the worst
   path and its slack move from run to run (the exp stages ranged from
   +113 ps to -114 ps over the trial runs of the timing work).
-- The whole design meets the clock before layout by 41.5 ps, but its layout
-  estimate by only 3.8 ps, at commit 8f0bdcd (make synth). The stream
+- The whole design meets the clock before layout by 41.6 ps, but its layout
+  estimate by only 2.4 ps, at commit bd42a49 (make synth). The stream
   readers' address adders, a ty_hash expansion path, the fan-out of the
   softmax weight stage's control register and several ty_attn stages move by
   tens of ps from run to run.
