@@ -124,9 +124,9 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-The rate and page fetch figures are those of commit 585bbe7, the first
-RTL with the next-use key, and so are the MAC figures of target_mac and
-target_mac_cluster. The other MAC figures are those of commit cde669c
+The rate and page fetch figures are those of commit bd42a49, the RTL with
+the next-use key, and so are the MAC figures of target_mac and
+target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures are those of commit cde669c
 (make test).
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
@@ -174,7 +174,8 @@ target_mac_cluster. The other MAC figures are those of commit cde669c
   known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
   the next-use key meets the fetch target at 1.47 (1,509 fetches over 1,024
-  distinct pages), with only 0.03 to spare. The replacement model's sweep
+  distinct pages), with only 0.03 to spare, so a change of the cache's
+  timing can bring the miss back. The replacement model's sweep
   replay gave 1.46 for it, and the distance class it replaced fetched 1.57.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
