@@ -341,8 +341,8 @@ findings were confirmed by synthesis and fixed in the RTL.
        entry when a lane takes the same slot, and no unlink is queued for a
        slot that leaves the list in that cycle. The description now says so.
      - Formal proofs lru and kvc_tags (make formal), unbounded at 4 slots
-       with the distance classes as free inputs, so the hint can name any
-       slot. Cache unit test (kvc, kvc_s7, kvc_s11)
+       with the victim ranks (now the next-use keys) as free inputs, so the
+       hint can name any slot. Cache unit test (kvc, kvc_s7, kvc_s11)
    * - DR-29
      - The hint names the tail in a cycle with a staged append, and the
        append chains behind the removed tail.

@@ -421,9 +421,15 @@ the write master's counting proof.
      - ``ty_kvc_lru``: an offered victim is never pinned, free slots are
        exactly the unpinned ones, the list is one ring of the linked slots
      - Proved, unbounded at 4 slots. Bounded, depth 10, at 8 slots
+   * - ``sel_store``
+     - ``ty_fifo`` at the depth of the cache's selection store (11): from
+       reset, both indices stay inside the entries and the count never
+       passes 11. This backs the don't care of the cache's proof by
+       hierarchy
+     - Proved, unbounded (k-induction)
    * - ``sim_*``
-     - The six harness testbenches, 20,000 to 40,000 cycles each with a
-       reset in mid-traffic
+     - The seven Tychy-PTA harness testbenches, 20,000 to 40,000 cycles each
+       with a reset in mid-traffic
      - Pass
 
 The write master's ordering and W-channel proofs are bounded because neither
