@@ -335,8 +335,9 @@ reference written from the specification.
    * - ty_kvc
      - Random groups and selections against a memory model with long and
        out-of-order latency, flush and reset in mid-traffic, fills during
-       k = 32 gathers. kvc_dr01 plants the DR-01 fault on a copy and expects
-       corrupted rows
+       k = 32 gathers. kvc_dr01 plants the DR-01 fault on a copy, runs it
+       with the seeds of the three cache runs (1, 7 and 11) and expects
+       corrupted rows in at least one of them
    * - ty_topk
      - Random blocks at k = 8, 16 and 32 against a NumPy sort, with ties,
        fewer than k valid keys and queries of up to 30 blocks, output
@@ -426,13 +427,19 @@ the write master's counting proof.
        to the register file once and only with both halves in, an idle
        slave ready
      - Proved, unbounded (abc pdr)
+   * - ``sel_store``
+     - ``ty_fifo`` at the depth of the cache's selection store (11): from
+       reset, both indices stay inside the entries and the count never
+       passes 11. This backs the don't care of the cache's proof by
+       hierarchy
+     - Proved, unbounded (k-induction)
    * - ``sim_*``
-     - The seven harness testbenches, 20,000 to 40,000 cycles each with a
-       reset in mid-traffic
+     - The eight Tychy-PTA harness testbenches, 20,000 to 40,000 cycles each
+       with a reset in mid-traffic
      - Pass
 
 The properties of the AXI4-Lite slave also run in every top-level test of
-both blocks, because both top-level testbenches bind
+the three blocks, because their top-level testbenches bind
 ``dv/common/tb_axil_props.sv`` to every instance of ``ty_axil_slave``.
 With them bound, ``ring_doorbell``, ``ring_regs`` and ``ring_reset_write``
 passed, and with the slave's AW address not held (A02 of

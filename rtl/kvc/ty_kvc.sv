@@ -145,8 +145,8 @@ module ty_kvc
   logic       [KVC_SLOTS-1:0]               coord_ready;
   logic       [KVC_SLOTS-1:0]               kv_ready;
 
-  // Slot events and distance classes
-  logic       [KVC_SLOTS-1:0][ CLASS_W-1:0] slot_class;
+  // Slot events and next-use keys
+  logic       [KVC_SLOTS-1:0][   KEY_W-1:0] slot_key;
   logic                                     ref_valid;
   voxel_key_t                               ref_voxel;
   logic       [          1:0]               take_valid;
@@ -176,7 +176,7 @@ module ty_kvc
       .i_kv_done_slot    (kv_done_slot),
       .o_coord_ready     (coord_ready),
       .o_kv_ready        (kv_ready),
-      .i_class           (slot_class),
+      .i_key             (slot_key),
       .o_ref_valid       (ref_valid),
       .o_ref_voxel       (ref_voxel),
       .o_take_valid      (take_valid),
@@ -187,7 +187,7 @@ module ty_kvc
       .o_tag_valid       (tag_valid)
   );
 
-  // Next-use distance classes
+  // Next-use keys
   ty_kvc_class u_class (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -201,7 +201,7 @@ module ty_kvc
       .i_alloc_off  (alloc_off),
       .i_alloc_voxel(ref_voxel),
       .i_tag_valid  (tag_valid),
-      .o_class      (slot_class)
+      .o_key        (slot_key)
   );
 
   // Fills
@@ -410,6 +410,11 @@ module ty_kvc
     !clear && o_fill_req_valid && !i_fill_req_ready |=> o_fill_req_valid && $stable(
       o_fill_req
   ));
+  // The proof by hierarchy takes the store's read past its last entry as don't care, which holds
+  // only while both indices stay inside the 11 entries
+  a_sel_store_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(u_sel_store.rd_ptr_r) < SEL_STORE_DEPTH && int'(u_sel_store.wr_ptr_r) < SEL_STORE_DEPTH);
   a_outputs_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_exp_ready && !o_page_ready && !o_fill_req_valid
     && !o_cand_valid && !o_sel_ready && !o_k_valid && !o_vreq_ready && !o_v_valid);

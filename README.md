@@ -129,17 +129,20 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-The rate and MAC figures are those of commit cde669c (make test).
+The rate and page fetch figures are those of commit bd42a49, the RTL with
+the next-use key, and so are the MAC figures of target_mac and
+target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures are those of commit cde669c
+(make test).
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.52 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.25 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.31 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 20.25 (missed) | 1.45 | 86.8 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.76 | 1.58 (missed) | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.76 | 1.00 | 87.0 % | target_rate, target_mac |
-| Ground, one query for four points | 21.06 (missed) | 1.05 | | target_rate_sparse |
+| Lidar sweep | 11.55 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.26 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.36 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 19.86 (missed) | 1.41 | 88.0 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.51 | 1.47 | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.81 | 1.00 | 86.2 % | target_rate, target_mac |
+| Ground, one query for four points | 20.97 (missed) | 1.05 | | target_rate_sparse |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -157,38 +160,31 @@ The rate and MAC figures are those of commit cde669c (make test).
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.7 %, 23 of 23 cover points, at commit d40b8f9 | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived, at commit d40b8f9 | make mutants |
-| Formal proofs | | 9 proved unbounded, 3 bounded at depth 10 to 12, at commit d40b8f9 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +3.5 ps, layout estimate +13.9 ps, 1,655,947 cells, at commit cde669c | make synth |
+| Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit bd42a49 (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.6 ps, layout estimate +2.4 ps, 1,669,147 cells, at commit bd42a49 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_regs, ty_kvc and ty_attn, whose RTL changed, at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | all 12, ty_regs, ty_kvc and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
-| Top-level test on the synthesized netlist | passes | passes at commit cde669c (attn_k8_single_page, 222 s) | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commit cde669c | make gate-reset |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit bd42a49 (setup +395.1 ps and hold +22.2 ps at WC, +543.8 ps and +10.7 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc at bd42a49, ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
+| Top-level test on the synthesized netlist | passes | passes at commit bd42a49 (attn_k8_single_page, 182 s); the netlist of 8f0bdcd failed with an unknown valid output, which bd42a49 fixes | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commits 8f0bdcd and bd42a49 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, both blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 40.1 minutes of wall time and 140.0 minutes of CPU time on 8 cores, at commit d40b8f9; no 8-core run of this commit was made, and the last one, before Tychy-LHR's coverage and proofs, took 22.8 minutes | .ci/run |
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 20.25 cycles a query. The cache fetches 1.45 times the
-  distinct pages, and at that ratio the read port must carry 16.9 beats a
-  query (12.3 with every page fetched once). The read port meets 16 cycles a
-  query only below a ratio of 1.36, and the replacement model's best
-  possible order gives 1.34. The test is a listed known failure.
+  the query rate at 19.86 cycles a query. The cache fetches 1.41 times the
+  distinct pages with the next-use key, and at that ratio the read port must
+  carry 16.4 beats a query (12.3 with every page fetched once). The read
+  port meets 16 cycles a query only below a ratio of 1.36, and the
+  replacement model's best possible order gives 1.34. The test is a listed
+  known failure.
 - With every point of the cluster scene a query (target_rate_cluster_all),
-  the cache fetches 1.58 times the distinct pages against the target of
-  1.5, after three approaches to the replacement. The query rate holds at
-  13.76 cycles a query. In the replacement model (dv/model/kvc_policy.py,
-  seed 64, victims from the front entries) the distance classes give 1.54,
-  a next-use key of the bit length of the Morton distance 1.50, with one,
-  two or three bits below its leading one 1.47, 1.45 and 1.45, and the best
-  possible order 1.43. The key with three bits is described and reviewed
-  but not built: its review estimates that the wider compares miss the
-  clock in the victim hint unless the trees are rebuilt (DR-37), and that
-  the sweep's lag may eat the margin of 0.02 that is left once the design's
-  usual excess of 0.03 over the model is added (DR-42).
-  The test is a listed known failure.
+  the next-use key meets the fetch target at 1.47 (1,509 fetches over 1,024
+  distinct pages), with only 0.03 to spare, so a change of the cache's
+  timing can bring the miss back. The replacement model's sweep
+  replay gave 1.46 for it, and the distance class it replaced fetched 1.57.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
-  read port cannot carry 16 cycles a query. The test, at 21.06 cycles a
+  read port cannot carry 16 cycles a query. The test, at 20.97 cycles a
   query, is a listed known failure.
 - Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
   749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
@@ -207,17 +203,20 @@ The rate and MAC figures are those of commit cde669c (make test).
   places its slow adders in a different stage on each run, so the worst
   path and its slack move from run to run (the exp stages ranged from
   +113 ps to -114 ps over the trial runs of the timing work).
-- The whole design meets the clock before layout by only 3.5 ps (layout
-  estimate +13.9 ps) at commit cde669c (make synth). The stream readers'
-  address adders, the fan-out of the softmax weight stage's control register
-  and several ty_attn stages move by tens of ps from run to run.
+- The whole design meets the clock before layout by 41.6 ps, but its layout
+  estimate by only 2.4 ps, at commit bd42a49 (make synth). The stream
+  readers' address adders, a ty_hash expansion path, the fan-out of the
+  softmax weight stage's control register and several ty_attn stages move by
+  tens of ps from run to run.
 - The units are laid out alone, so a path between two units is timed only
   against the port budgets. ty_attn holds hold by only 1.7 ps at WC and
   1.1 ps at BC. syn/README.rst gives the figures of every layout.
 - ty_kvc is proved equal to its RTL by hierarchy with two weakened steps:
   ty_kvc_banks without the glitch check, and the top with the read of one
-  FIFO past its end taken as don't care, because only the reset keeps its
-  index in range and no proof from reset ended within 1,800 s.
+  FIFO past its end taken as don't care, because no equivalence proof from
+  reset ended within 1,800 s. The formal proof sel_store (make formal)
+  shows that the FIFO's indices stay inside its 11 entries from reset, so
+  that read is never used.
 - No routed netlist has been simulated.
 
 # Tychy-LHR 1.0
