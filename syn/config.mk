@@ -52,9 +52,12 @@ ifeq ($(DESIGN_NAME),ty_fps_lanes)
 endif
 
 # Place the store's 32 bank macros in a fixed grid. The macro placer ranks each trial arrangement by
-# its routed length, and over the store's port nets it had placed nothing after 12 minutes.
+# its routed length, and over the store's port nets it had placed nothing after 12 minutes. At 50%
+# the global route still overflowed by 24,000 tracks after 30 rounds, nearly all of it in the 12 um
+# strip below the bottom row of macros, so the store is placed at 30%.
 ifeq ($(DESIGN_NAME),ty_fps_store)
   export MACRO_PLACEMENT_TCL = $(SYN_DIR)/fps_store_macros.tcl
+  export CORE_UTILIZATION = 30
 endif
 
 # Leave out the congestion reports of every fifth global route round on ty_attn, to spare memory
