@@ -38,6 +38,10 @@ PROOFS = [
     ("lhr_count", "fv_lhr_count.sby", ""),
     ("lhr_range_order", "fv_lhr_range.sby", "order"),
     ("lhr_range_progress", "fv_lhr_range.sby", "progress"),
+    ("fps_wr", "fv_fps_wr.sby", "prove"),
+    ("fps_rd", "fv_fps_rd.sby", ""),
+    ("fps_table", "fv_fps_table.sby", "bmc"),
+    ("fps_table_buf2", "fv_fps_table.sby", "bmc_buf2"),
 ]
 
 # Simulations of the harnesses: name, file list, top, seed
@@ -53,6 +57,10 @@ SIMS = [
     ("sim_lhr_own", "dv/formal/fv_lhr_sim.f", "fv_lhr_own_tb", 1),
     ("sim_lhr_count", "dv/formal/fv_lhr_sim.f", "fv_lhr_count_tb", 1),
     ("sim_lhr_range", "dv/formal/fv_lhr_sim.f", "fv_lhr_range_tb", 1),
+    ("sim_fps_wr", "dv/formal/fv_fps_sim.f", "fv_fps_wr_tb", 1),
+    ("sim_fps_wr_progress", "dv/formal/fv_fps_progress_sim.f", "fv_fps_wr_tb", 1),
+    ("sim_fps_rd", "dv/formal/fv_fps_sim.f", "fv_fps_rd_tb", 1),
+    ("sim_fps_table", "dv/formal/fv_fps_sim.f", "fv_fps_table_tb", 1),
 ]
 
 # Design modules of each harness, whose flops start from random values drawn from the seed
@@ -68,6 +76,9 @@ DESIGN = {
     "fv_lhr_own_tb": ["ty_lhr_ingest", "ty_lhr_hist"],
     "fv_lhr_count_tb": ["ty_lhr_hist_lane"],
     "fv_lhr_range_tb": ["ty_lhr_range"],
+    "fv_fps_wr_tb": ["ty_fps_wr"],
+    "fv_fps_rd_tb": ["ty_fps_rd"],
+    "fv_fps_table_tb": ["ty_fps_vox_table"],
 }
 
 # Some proofs run on copies of the package: the cache proofs with fewer slots (the tag proof also
@@ -90,6 +101,19 @@ LHR_REDUCED = [
     ("bins8", [(BINS_LINE, "localparam int unsigned BINS = 8;")]),
     ("lanes2", [(BINS_LINE, "localparam int unsigned BINS = 8;"),
                 (LANES_LINE, "localparam int unsigned LANES = 2;")]),
+]
+
+# Tychy-FPS proofs run on copies of its package: the writer with 8-bit records, the hash table with
+# 8 buckets in 2 banks, 4-bit keys and 3-bit slots
+REC_LINE = "localparam int unsigned REC_W = 128;"
+FPS_REDUCED = [
+    ("rec8", [(REC_LINE, "localparam int unsigned REC_W = 8;")]),
+    ("table8", [("localparam int unsigned KEY_W = 3 * COORD_W;", "localparam int unsigned KEY_W = 4;"),
+                ("localparam int unsigned SLOT_W = $clog2(MAX_ENTRIES);",
+                 "localparam int unsigned SLOT_W = 3;"),
+                ("localparam int unsigned BUCKETS = 4096;", "localparam int unsigned BUCKETS = 8;"),
+                ("localparam int unsigned HASH_BANKS = 16;",
+                 "localparam int unsigned HASH_BANKS = 2;")]),
 ]
 
 # Wall-clock limit of one check, in seconds
@@ -149,7 +173,8 @@ def run_sim(sim, timeout):
 
 def reduce_package():
     packages = [(ROOT / "rtl" / "pkg" / "ty_pta_pkg.sv", REDUCED),
-                (ROOT / "rtl" / "lhr" / "ty_lhr_pkg.sv", LHR_REDUCED)]
+                (ROOT / "rtl" / "lhr" / "ty_lhr_pkg.sv", LHR_REDUCED),
+                (ROOT / "rtl" / "fps" / "ty_fps_pkg.sv", FPS_REDUCED)]
     for source, copies in packages:
         text = source.read_text()
         for folder, changes in copies:

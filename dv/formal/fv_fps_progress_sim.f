@@ -1,0 +1,2 @@
++define+PROGRESS
+-f dv/formal/fv_fps_sim.f

@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS ty_fps_pkg.sv fakeregfile_64x64.sv ty_ram_2p.sv ty_fifo.sv ty_fifo_2p.sv ty_fps_rd.sv fv_fps_rd_props.sv fv_fps_rd.sv --top fv_fps_rd
+prep -top fv_fps_rd
+
+[files]
+../../rtl/fps/ty_fps_pkg.sv
+../../rtl/common/models/fakeregfile_64x64.sv
+../../rtl/common/ty_ram_2p.sv
+../../rtl/common/ty_fifo.sv
+../../rtl/common/ty_fifo_2p.sv
+../../rtl/fps/ty_fps_rd.sv
+fv_fps_rd_props.sv
+fv_fps_rd.sv
