@@ -9,3 +9,7 @@ dv/fps/tb/tb_fps_host.sv
 dv/fps/tb/tb_fps_check.sv
 dv/fps/tb/tb_fps_top.sv
 dv/fps/tb/tb_fps_cover.sv
+dv/formal/fv_fps_rd_props.sv
+dv/formal/fv_fps_wr_props.sv
+dv/formal/fv_fps_table_props.sv
+dv/fps/tb/tb_fps_props.sv
