@@ -1,12 +1,18 @@
+[tasks]
+prove
+reach
+
 [options]
-mode bmc
-depth 12
+prove: mode bmc
+reach: mode cover
+depth 13
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ty_fps_pkg.sv fakeregfile_64x64.sv ty_ram_2p.sv ty_fifo.sv ty_fifo_2p.sv ty_fps_rd.sv fv_fps_rd_props.sv fv_fps_rd.sv --top fv_fps_rd
+prove: read_slang -D FORMAL -D SYNTHESIS ty_fps_pkg.sv fakeregfile_64x64.sv ty_ram_2p.sv ty_fifo.sv ty_fifo_2p.sv ty_fps_rd.sv fv_fps_rd_props.sv fv_fps_rd.sv --top fv_fps_rd
+reach: read_slang -D COVER -D FORMAL -D SYNTHESIS ty_fps_pkg.sv fakeregfile_64x64.sv ty_ram_2p.sv ty_fifo.sv ty_fifo_2p.sv ty_fps_rd.sv fv_fps_rd_props.sv fv_fps_rd.sv --top fv_fps_rd
 prep -top fv_fps_rd
 
 [files]

@@ -128,4 +128,15 @@ module fv_fps_rd
     if (i_rvalid) assume (u_props.open_r != '0);
   end
 
+`ifdef COVER
+  // Reach the tracked beat as a pair, the last pair of a job, and a burst to a 4 KiB boundary
+  always_comb begin
+    if (i_rst_n) begin
+      cover (pair_valid && u_props.track_r && u_props.taken_r == u_props.track_pos_r);
+      cover (pair_valid && i_pair_ready && pair.last && u_props.counted);
+      cover (arvalid && araddr[11:4] + 8'(arlen) == 8'hFF);
+    end
+  end
+`endif
+
 endmodule

@@ -126,4 +126,18 @@ module fv_fps_table
     end
   end
 
+`ifdef COVER
+  // Reach a hit out of the clear, a lookup patched by the previous insert, a lookup served by a
+  // buffered row in place of its read, a merge into a waiting row, and a table out of room
+  always_comb begin
+    if (i_rst_n && u_props.clean_r) begin
+      cover (u_props.e_valid_r && hit);
+      cover (u_props.e_valid_r && u_dut.use_prev);
+      cover (i_issue && u_dut.skip_read);
+      cover (i_insert && (|u_dut.e_match));
+      cover (!clear_r && !room);
+    end
+  end
+`endif
+
 endmodule

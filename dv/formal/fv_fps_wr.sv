@@ -228,4 +228,17 @@ module fv_fps_wr
 `endif
 `endif
 
+`ifdef COVER
+  // Reach the tracked beat, a burst to a 4 KiB boundary, a sample burst after voxel records, and
+  // an error response followed by a stop
+  always_comb begin
+    if (i_rst_n) begin
+      cover (wvalid && u_props.track_r && u_props.w_pos_r == u_props.track_pos_r);
+      cover (awvalid && awaddr[11:4] + 8'(awlen) == 8'hFF);
+      cover (awvalid && !u_props.aw_voxel && u_props.vox_taken_r != '0);
+      cover (u_props.stopped_r && error_r && i_stop);
+    end
+  end
+`endif
+
 endmodule

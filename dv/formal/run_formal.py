@@ -40,9 +40,12 @@ PROOFS = [
     ("lhr_range_order", "fv_lhr_range.sby", "order"),
     ("lhr_range_progress", "fv_lhr_range.sby", "progress"),
     ("fps_wr", "fv_fps_wr.sby", "prove"),
-    ("fps_rd", "fv_fps_rd.sby", ""),
+    ("fps_wr_reach", "fv_fps_wr.sby", "reach"),
+    ("fps_rd", "fv_fps_rd.sby", "prove"),
+    ("fps_rd_reach", "fv_fps_rd.sby", "reach"),
     ("fps_table", "fv_fps_table.sby", "bmc"),
     ("fps_table_buf2", "fv_fps_table.sby", "bmc_buf2"),
+    ("fps_table_reach", "fv_fps_table.sby", "reach"),
 ]
 
 # Simulations of the harnesses: name, file list, top, seed
