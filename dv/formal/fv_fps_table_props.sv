@@ -137,12 +137,14 @@ module fv_fps_table_props
   // A bucket with no row waiting in the buffer holds its shadow in its bank
   logic lost;
 
+  logic waiting;
+
   always_comb begin
-    lost = 1'b0;
+    lost    = 1'b0;
+    waiting = 1'b0;
     if (SWEEP) begin
       for (int b = 0; b < BUCKETS; b++) begin
         if (image_r[b] != shadow_r[b]) begin
-          logic waiting;
           waiting = 1'b0;
           for (int i = 0; i < BUFFER_DEPTH; i++) begin
             if (buf_pending_r[i] && buf_bucket_r[i] == BUCKET_W'(b)) waiting = 1'b1;
