@@ -115,8 +115,7 @@ module fv_fps_rd
   end
 
   // Control starts a checked job only while the reader is idle, stops in the cycle after an error
-  // and holds stop while the reader is busy. The consumer takes every pair offered during a stop.
-  // Memory answers only bursts it has taken.
+  // and holds stop while the reader is busy. Memory answers only bursts it has taken.
   always_comb begin
     if (!past_valid) assume (!i_rst_n);
     if (!i_rst_n) assume (!i_start && !i_stop && !i_rvalid);
@@ -124,7 +123,6 @@ module fv_fps_rd
       assume (idle && !i_stop && i_count != '0 && i_addr[BEAT_SHIFT-1:0] == '0);
     end
     if (past_valid && i_rst_n && !i_start && (error_r || (stop_r && !idle_r))) assume (i_stop);
-    if (i_stop) assume (i_pair_ready);
     if (i_rvalid) assume (u_props.open_r != '0);
   end
 

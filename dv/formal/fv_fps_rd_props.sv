@@ -234,6 +234,20 @@ module fv_fps_rd_props
                     (!counted || (req_r == total && taken_r == good_r))));
 
 `ifndef FORMAL
+  // Callers, as the reader's proof assumes them: a start only while idle with a legal job, a stop
+  // two cycles after an error beat and held while the reader is busy, and R beats only for taken
+  // bursts, with RLAST on the last beat of each
+  e_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> o_idle && !i_stop && i_count != '0 && i_addr[BEAT_SHIFT-1:0] == '0);
+  e_stop_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && r_bad |-> ##2 i_stop);
+  e_stop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_stop && !o_idle |=> i_stop);
+  e_r_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_m_axi_rvalid |-> open_r != '0 && i_m_axi_rlast == (r_beat_r == len_r[r_ptr_r]));
+
   // The same properties as concurrent assertions
   s_reset_quiet :
   assert property (@(posedge i_clk)

@@ -44,7 +44,7 @@ module fv_fps_rd_tb;
     .i_rvalid    (rvalid && rst_n),
     .i_rdata     (rdata),
     .i_rresp     (rresp),
-    .i_pair_ready(pair_ready || stop),
+    .i_pair_ready(pair_ready),
     .i_pick      (pick)
   );
 

@@ -111,13 +111,13 @@ module fv_fps_table
 
   always_ff @(posedge i_clk) past_valid <= 1'b1;
 
-  // The voxel pass issues only out of a clear and while the table has room, restarts the clear
-  // only out of a clear, stops a pass only with a restart, and inserts a key at the decision stage
+  // The voxel pass issues only out of a clear and while the table has room, also in the cycle of
+  // a stop, restarts the clear only out of a clear, stops a pass only with a restart, and inserts a key at the decision stage
   // only if the bucket lacks it and has a free way
   always_comb begin
     if (!past_valid) assume (!i_rst_n);
     if (!i_rst_n) assume (!i_restart && !i_flush && !i_issue && !i_insert);
-    if (i_issue) assume (!clear_r && room && !flush);
+    if (i_issue) assume (!clear_r && room);
     if (i_restart) assume (!clear_r);
     if (i_flush) assume (clear_r || i_restart);
     if (i_insert) begin

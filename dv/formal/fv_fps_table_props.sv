@@ -178,6 +178,24 @@ module fv_fps_table_props
   assert property (@(posedge i_clk) !i_rst_n || !clean_r || i_clear || !lost);
 
 `ifndef FORMAL
+  // Callers, as the table's proof assumes them: the clear walks every bucket from 0, a lookup is
+  // issued only out of the clear and with room, a flush that drops a waiting row starts a clear,
+  // and a key is inserted only at the decision stage, when its bucket lacks it and has a free way
+  e_clear_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && i_clear && i_clear_bucket != BUCKET_W'(BUCKETS - 1) |=>
+       i_clear && i_clear_bucket == $past(i_clear_bucket) + 1'b1) and
+    ($rose(i_clear) |-> i_clear_bucket == '0));
+  e_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !i_clear && o_room);
+  e_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_flush && buf_pending_r != '0 |=> i_clear);
+  e_insert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_insert |-> e_valid_r && !i_flush &&
+                 (!clean_r || (!shadow_answer.hit && shadow_answer.count < (WAY_W + 1)'(WAYS))));
+
   // The same properties as concurrent assertions
   s_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

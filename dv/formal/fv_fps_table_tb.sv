@@ -44,8 +44,9 @@ module fv_fps_table_tb;
     .i_insert_slot(slot)
   );
 
-  // Issue as the voxel pass does, only out of a clear and while the table has room
-  assign issue = want_issue && rst_n && !u_h.clear_r && !u_h.flush && u_h.room;
+  // Issue as the voxel pass does, only out of a clear and while the table has room, also in the
+  // cycle of a restart
+  assign issue = want_issue && rst_n && !u_h.clear_r && u_h.room;
 
   // Insert a new key at the decision stage, as the voxel pass does, when its bucket has room
   assign insert = want_insert && u_h.u_props.e_valid_r && !u_h.flush &&

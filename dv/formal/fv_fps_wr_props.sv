@@ -236,6 +236,64 @@ module fv_fps_wr_props
                     (stopped_r || w_pos_r == taken_r)));
 
 `ifndef FORMAL
+  // Callers, as the writer's proof assumes them: records in array order after a start and before
+  // a stop, held while they wait, a stop two cycles after an error response and held while the
+  // writer is busy, and responses only to bursts whose last beat was sent
+  logic started_r;
+  logic vox_open_r;
+  logic vox_closed_r;
+  logic smp_seen_r;
+  logic smp_closed_r;
+  logic stop_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+    end else if (i_start) begin
+      started_r <= 1'b1;
+    end
+    if (!i_rst_n || i_start) begin
+      vox_open_r   <= 1'b0;
+      vox_closed_r <= 1'b0;
+      smp_seen_r   <= 1'b0;
+      smp_closed_r <= 1'b0;
+      stop_seen_r  <= 1'b0;
+    end else begin
+      if (vrec_taken && !i_stop) begin
+        vox_open_r   <= !i_vrec.last;
+        vox_closed_r <= i_vrec.last;
+      end
+      if (srec_taken && !i_stop) begin
+        smp_seen_r   <= 1'b1;
+        smp_closed_r <= i_srec.last;
+      end
+      if (i_stop) stop_seen_r <= 1'b1;
+    end
+  end
+
+  e_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> o_idle && !i_stop && !i_vrec_valid && !i_srec_valid);
+  e_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vrec_valid || i_srec_valid |-> started_r && !stop_seen_r && !(i_vrec_valid && i_srec_valid));
+  e_record_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_vrec_valid |-> !vox_closed_r && !smp_seen_r) and
+    (i_srec_valid |-> !vox_open_r && !smp_closed_r));
+  e_vrec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_vrec_valid && !o_vrec_ready && !i_stop |=> i_stop || (i_vrec_valid && $stable(i_vrec)));
+  e_srec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_srec_valid && !o_srec_ready && !i_stop |=> i_stop || (i_srec_valid && $stable(i_srec)));
+  e_stop_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && b_bad |-> ##2 i_stop);
+  e_stop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_stop && !o_idle |=> i_stop);
+  e_b_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_axi_bvalid |-> b_owed_r != '0);
+
   // The same properties as concurrent assertions
   s_reset_quiet :
   assert property (@(posedge i_clk)
