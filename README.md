@@ -394,3 +394,57 @@ and a level interrupt, and runs in one clock domain at 384 MHz on ASAP7.
 checks alone, and `make synth UNIT=ty_fps_top` synthesizes it at the slow
 corner. The independent check of sample indices uses the fpsample package,
 which the registry serves as source and pip builds at install time.
+
+## Measured results
+
+Every top-level test compares each written record bit for bit with the
+transaction model, and checks the voxel grouping against an independent
+NumPy grouping and the sample indices against fpsample or an independent
+float64 sampler. The targets are measured from the block's counters.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Voxel pass | at least 0.95 points a cycle on scan-ordered scenes at 8-byte stride, memory answering within 64 cycles | 0.991 on an 8,000-point sweep, 0.998 on a 120,000-point sweep | make test (scene_sweep, big_frame) |
+| Finish pass | one voxel a cycle, at most V + 64 cycles | V + 23 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
+| Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
+| Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
+| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 51 top-level tests | make test |
+| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons | make coverage |
+| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent | make mutants |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +100.9 ps (layout estimate +15.1 ps), 163,237 cells, 228,562 um2, at commit 025d4c3 | make synth UNIT=ty_fps_top |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8, smallest setup slack +142.6 ps and hold slack +7.0 ps, at commits e427701 and a46fdc5 | make pnr-all-fps |
+| Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist | make pnr-all-fps |
+| Top-level test on the synthesized netlist | passes | passes (smoke, 8 s) at commit 076efc8 | make gate-test-fps |
+| Control outputs of the netlist after reset from unknown values | all known | all eleven known at commit 076efc8 | make gate-reset-fps |
+
+## Known issues
+
+- The whole block's layout estimate is only +15.1 ps, on the select of the
+  half row that fans out to the 32 lanes. Laid out alone, ty_fps_lanes has
+  +686.8 ps on that path (a timing query on the routed database, not a make
+  target). The block has not been laid out whole, so the wide port between
+  the store and the lanes, over 16,000 wires, is timed only against the
+  port budgets of the units.
+- ty_fps_store holds hold by only 7.0 ps at WC, and it needs a fixed macro
+  grid and 30 % utilization to route alone, so its core is three times the
+  area of its cells and macros.
+- Some bank patterns run slower than the targets, which they are not part
+  of: keys that all fall in one bank of both hash tables take 0.66 points
+  a cycle, a run that alternates between two rows of one store bank 0.68,
+  and random slots about 0.94 (unit tests of ty_fps_vox and ty_fps_accum).
+- The lanes take the upper half of a store row a cycle after its read, and
+  the finish pass waits with its read data, so both rely on a macro holding
+  its read data until the next read. The RAM wrappers and the project's
+  macro models do, and the macros are taken to do the same.
+- Every proof of Tychy-FPS is bounded, at 13 to 18 cycles from reset, which
+  covers about one job's first bursts and, for the hash table, a reduced
+  table of 8 buckets. The writer's progress bound and its limit of 8 bursts
+  outstanding are checked only in simulation.
+- Two rules cannot be seen at the ports and no top-level test checks them:
+  an AW is issued only when its whole burst is buffered, and of two errors
+  in one cycle the lower code wins.
+- Counter saturation at 2^32 - 1 is excluded from coverage and never
+  simulated, and full_sample and fps01 are left out of the coverage run.
+- F13 of the mutant table is waived as equivalent by reading, with no proof
+  run.
