@@ -408,7 +408,7 @@ float64 sampler. The targets are measured from the block's counters.
 | Finish pass | one voxel a cycle, at most V + 64 cycles | V + 23 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
-| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 51 top-level tests | make test |
+| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests | make test |
 | Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons | make coverage |
 | Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent | make mutants |
