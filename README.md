@@ -93,10 +93,10 @@ top-level tests in `make test`, and in `make coverage` the Verilator builds
 and runs of the same testbenches, which are needed because the simulator
 counts no line or branch coverage. A top-level case is generated once in a
 tree and kept in build/cases, so the coverage run reuses the cases of
-`make test`. Measured with `JOBS=2` and summed over the targets, the six
-targets took about 129 minutes of CPU time, within the 150 that let a run
-finish in 120 minutes on two cores, and dv/coverage/README.rst gives the
-figure of each target.
+`make test`. Run with `JOBS=2` in a clean clone of commit f1865f3, with all
+three blocks, `.ci/run` took 34.2 minutes of wall time and 124.7 minutes of
+CPU time, within the 150 that let a run finish in 120 minutes on two cores,
+and dv/coverage/README.rst gives the figure of each target.
 
 These targets run outside CI:
 
@@ -167,7 +167,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc at bd42a49, ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes at commit bd42a49 (attn_k8_single_page, 182 s); the netlist of 8f0bdcd failed with an unknown valid output, which bd42a49 fixes | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commits 8f0bdcd and bd42a49 | make gate-reset |
-| CI run (`.ci/run`) with `JOBS=2`, both blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 40.1 minutes of wall time and 140.0 minutes of CPU time on 8 cores, at commit d40b8f9; no 8-core run of this commit was made, and the last one, before Tychy-LHR's coverage and proofs, took 22.8 minutes | .ci/run |
+| CI run (`.ci/run`) with `JOBS=2`, all three blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 34.2 minutes of wall time and 124.7 minutes of CPU time on 8 cores, at commit f1865f3 | .ci/run |
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
