@@ -158,9 +158,9 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.8 % and 99.7 %, 23 of 23 cover points, at commit d40b8f9 | make coverage |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived, at commit d40b8f9 | make mutants |
-| Formal proofs | | 10 proved unbounded, 3 bounded at depth 10 to 12: lru, lru_8, kvc_tags and the new sel_store at commit bd42a49 (the RTL with the next-use key), the others at commit d40b8f9 | make formal |
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1865f3 | make coverage |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit f1865f3 | make mutants |
+| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit f1865f3 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.6 ps, layout estimate +2.4 ps, 1,669,147 cells, at commit bd42a49 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit bd42a49 (setup +395.1 ps and hold +22.2 ps at WC, +543.8 ps and +10.7 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
@@ -297,7 +297,7 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
-| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit d40b8f9 | make coverage |
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1865f3 | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit d40b8f9 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit d40b8f9 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.3 ps (layout estimate +106.4 ps), 84,426 cells, 41,775 um2 with 128 fakeregfile_64x64, at commit 1dd5d4f | make synth UNIT=ty_lhr_top |
