@@ -408,9 +408,9 @@ float64 sampler. The targets are measured from the block's counters.
 | Finish pass | one voxel a cycle, at most V + 64 cycles | V + 23 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
-| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests | make test |
-| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons | make coverage |
-| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states | make formal |
+| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit d8c5c6d | make test |
+| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commits f1865f3 and d8c5c6d | make coverage |
+| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit d8c5c6d | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +100.9 ps (layout estimate +15.1 ps), 163,237 cells, 228,562 um2, at commit 025d4c3 | make synth UNIT=ty_fps_top |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8, smallest setup slack +142.6 ps and hold slack +7.0 ps, at commits e427701 and a46fdc5 | make pnr-all-fps |
