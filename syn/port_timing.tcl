@@ -23,10 +23,33 @@ if {$reference eq ""} {
 }
 puts "Port delays refer to [get_full_name $reference]"
 
+# Read the port budgets, drive and load from the block's constraints, so they are set in one place
+set budgets [dict create]
+set channel [open $::env(SDC_FILE) r]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^set\s+(input_max|input_min|output_max|output_min|input_drive_cell|output_load)\s+(\S+)\s*$} $line -> name value]} {
+    dict set budgets $name $value
+  }
+}
+close $channel
+foreach name {input_max input_min output_max output_min input_drive_cell output_load} {
+  if {![dict exists $budgets $name]} {
+    error "port_timing.tcl: $::env(SDC_FILE) sets no $name"
+  }
+}
+puts "Port budgets from $::env(SDC_FILE): $budgets"
+
 # Refer the port delays to the clock at that register from the tree on, because the ports of a unit
-# meet registers of its neighbours on the same tree, not the clock at i_clk
+# meet registers of its neighbours on the same tree, not the clock at i_clk. The delays at i_clk are
+# removed first, so that only the referred ones count.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
-set_input_delay -max 900 -clock core_clk -reference_pin $reference $data_inputs
-set_input_delay -min 50 -clock core_clk -reference_pin $reference $data_inputs
-set_output_delay -max 900 -clock core_clk -reference_pin $reference [all_outputs]
-set_output_delay -min 50 -clock core_clk -reference_pin $reference [all_outputs]
+unset_input_delay -clock core_clk $data_inputs
+unset_output_delay -clock core_clk [all_outputs]
+set_input_delay -max [dict get $budgets input_max] -clock core_clk -reference_pin $reference $data_inputs
+set_input_delay -min [dict get $budgets input_min] -clock core_clk -reference_pin $reference $data_inputs
+set_output_delay -max [dict get $budgets output_max] -clock core_clk -reference_pin $reference [all_outputs]
+set_output_delay -min [dict get $budgets output_min] -clock core_clk -reference_pin $reference [all_outputs]
+
+# Drive the reset like the data inputs, now that it is timed
+set_driving_cell -lib_cell [dict get $budgets input_drive_cell] -pin Y $data_inputs
+set_load [dict get $budgets output_load] [all_outputs]
