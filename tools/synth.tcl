@@ -148,6 +148,12 @@ report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 -digits 1 > $out/paths.txt
 report_checks -path_count 1000 -slack_max 0 -digits 1 > $out/failing.txt
+
+# Report every path from an input to an output, and the failing paths from an input or to an output
+set data_inputs [all_inputs -no_clocks]
+report_checks -from $data_inputs -to [all_outputs] -path_count 10000 -digits 1 > $out/ports_through.txt
+report_checks -from $data_inputs -path_count 10000 -slack_max 0 -digits 1 > $out/ports_in.txt
+report_checks -to [all_outputs] -path_count 10000 -slack_max 0 -digits 1 > $out/ports_out.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 
@@ -278,6 +284,84 @@ dict for {start group} $groups {
 foreach row [lsort -real -index 0 $group_rows] {
   lassign $row worst count start
   puts $channel [format "%-10s %-9s %s" $worst $count $start]
+}
+close $channel
+
+# List the port paths: every path from an input to an output, then the failing paths from an input
+# to a register and from a register to an output
+set input_names [lmap port [all_inputs -no_clocks] {get_full_name $port}]
+set output_names [lmap port [all_outputs] {get_full_name $port}]
+set port_rows {}
+foreach row [summarize_paths $out/ports_through.txt] {
+  lappend port_rows [list through {*}$row]
+}
+foreach row [summarize_paths $out/ports_in.txt] {
+  if {[lindex $row 3] ni $output_names} {
+    lappend port_rows [list in {*}$row]
+  }
+}
+foreach row [summarize_paths $out/ports_out.txt] {
+  if {[lindex $row 2] ni $input_names} {
+    lappend port_rows [list out {*}$row]
+  }
+}
+set channel [open $out/ports.txt w]
+puts $channel [format "%-8s %-10s %-6s %-50s %s" kind slack_ps depth start end]
+foreach row $port_rows {
+  puts $channel [format "%-8s %-10s %-6s %-50s %s" {*}$row]
+}
+
+# Pair every input bus with each output bus that it reaches, because a report names only the worst
+# start of each endpoint: time the rest of the inputs again until none reaches that output
+proc port_bus {name} {
+  regsub {\[[0-9]+\]$} $name {} bus
+  return $bus
+}
+set input_ports [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend input_ports [port_bus [get_full_name $port]] $port
+}
+set output_ports [dict create]
+foreach port [all_outputs] {
+  dict lappend output_ports [port_bus [get_full_name $port]] $port
+}
+set through_buses [lsort -unique [lmap row $port_rows {expr {[lindex $row 0] eq "through" ? [port_bus [lindex $row 4]] : [continue]}}]]
+puts $channel ""
+puts $channel [format "%-40s %-40s %-6s %s" input output paths worst_ps]
+foreach output_bus $through_buses {
+  set remaining [dict keys $input_ports]
+  while {[llength $remaining] > 0} {
+    set sources [concat {*}[lmap bus $remaining {dict get $input_ports $bus}]]
+    report_checks -from $sources -to [dict get $output_ports $output_bus] -path_count 10000 -digits 1 > $out/ports_pair.txt
+    set rows [summarize_paths $out/ports_pair.txt]
+    if {[llength $rows] == 0} {
+      break
+    }
+    set found [dict create]
+    foreach row $rows {
+      dict lappend found [port_bus [lindex $row 2]] [lindex $row 0]
+    }
+    if {[llength [lmap bus [dict keys $found] {expr {$bus in $remaining ? $bus : [continue]}}]] == 0} {
+      error "port pairs: the report for $output_bus starts outside the inputs left, at [dict keys $found]"
+    }
+    dict for {bus slacks} $found {
+      puts $channel [format "%-40s %-40s %-6s %s" $bus $output_bus [llength $slacks] [tcl::mathfunc::min {*}$slacks]]
+      set remaining [lsearch -inline -all -not -exact $remaining $bus]
+    }
+  }
+}
+file delete $out/ports_pair.txt
+close $channel
+
+# Count the port paths by kind in the summary
+set channel [open $out/summary.txt a]
+puts $channel ""
+puts $channel "Port paths (ports.txt)"
+puts $channel [format "%-8s %-6s %s" kind paths worst_ps]
+foreach kind {through in out} {
+  set slacks [lmap row $port_rows {expr {[lindex $row 0] eq $kind ? [lindex $row 1] : [continue]}}]
+  set worst [expr {[llength $slacks] ? [tcl::mathfunc::min {*}$slacks] : "none"}]
+  puts $channel [format "%-8s %-6s %s" $kind [llength $slacks] $worst]
 }
 close $channel
 
