@@ -537,17 +537,84 @@ Hash placement
 
 The table has four banks, each with two choice tables of 512 buckets, and
 each bucket has four ways. A 16-entry stash sits beside them. The bank of
-voxel (vx, vy, vz) is ``vx[0] + 2 vy[0]``. With rotl9 a 9-bit rotate left
-and all values taken as bit vectors,
+voxel (vx, vy, vz) is ``(vx + vy + vz) mod 4``, taken on the signed values
+(the low two bits of the sum of the three 16-bit vectors).
 
-- u = vx[9:1] xor vx[15:10] (zero-extended to 9 bits)
-- v = vy[9:1] xor vy[15:10]
-- w = vz[8:0] xor vz[15:9]
-- row0 = u xor rotl9(v, 5) xor rotl9(w, 2)
-- row1 = rotl9(u, 3) xor v xor rotl9(w, 7)
+The row of the voxel in choice table t is a 9-bit value. With K the 48-bit
+key ``{vz, vy, vx}`` (vx in bits 15:0, vy in bits 31:16 and vz in bits
+47:32, each as a 16-bit two's complement vector), bit i of ``row_t`` is the
+parity of ``K and M_t,i``, the XOR of the key bits that the mask selects.
+
+.. list-table:: Row masks
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Row bit i
+     - M_0,i (table 0)
+     - M_1,i (table 1)
+   * - 0
+     - 0xF8A0_3151_9DA4
+     - 0x143F_A50C_76A9
+   * - 1
+     - 0x7569_5D6F_EA0E
+     - 0x2405_5F7A_77AA
+   * - 2
+     - 0x6DD2_F068_6763
+     - 0x270E_F395_423C
+   * - 3
+     - 0x7647_8B0F_BDD7
+     - 0x68C3_4301_D573
+   * - 4
+     - 0xFA48_763F_A999
+     - 0x5F8E_AB12_76BB
+   * - 5
+     - 0xB717_8F29_05F7
+     - 0xCFCE_D436_E47C
+   * - 6
+     - 0x7BDC_C721_3585
+     - 0x734C_71B4_1CB6
+   * - 7
+     - 0x67E5_E8E5_719B
+     - 0x1E78_A827_4103
+   * - 8
+     - 0x88E5_A32F_DB9D
+     - 0x73ED_12DD_F7F6
 
 The voxel's bucket in choice table t is row ``row_t`` of that table in its
-bank. A voxel already present in either bucket or in the stash has its count
+bank, and its bucket number is ``(bank x 2 + t) x 512 + row_t``. The table
+below gives a few voxels worked through the rule.
+
+.. list-table:: Placement examples
+   :header-rows: 1
+   :widths: 28 24 10 19 19
+
+   * - Voxel (vx, vy, vz)
+     - K
+     - Bank
+     - Bucket, table 0
+     - Bucket, table 1
+   * - (1, 0, 0)
+     - 0x0000_0000_0001
+     - 1
+     - 1,532 (row 508)
+     - 1,689 (row 153)
+   * - (1, 2, 3)
+     - 0x0003_0002_0001
+     - 2
+     - 2,400 (row 352)
+     - 2,845 (row 285)
+   * - (-1, 30, -7)
+     - 0xFFF9_001E_FFFF
+     - 2
+     - 2,240 (row 192)
+     - 2,677 (row 117)
+   * - (-32768, 32767, 5)
+     - 0x0005_7FFF_8000
+     - 0
+     - 355 (row 355)
+     - 883 (row 371)
+
+A voxel already present in either bucket or in the stash has its count
 incremented. A new voxel goes to the bucket with fewer entries, table 0 on a
 tie, in its first free way. When both buckets are full it takes the first
 free stash entry. When the stash is full too, the job ends with TABLE_FULL.
@@ -565,7 +632,8 @@ The allocation walk then visits buckets in the order of their number
 ``(bank x 2 + table) x 512 + row``, the ways of each in order, and then the
 stash entries in order. Each voxel with count n gets a base page equal to the
 running total of ``ceil(n / 8)`` over the voxels before it. When the total
-exceeds the page pool P, the job ends with POOL_FULL.
+exceeds the page pool P, the job ends with POOL_FULL. A voxel is counted in
+full whatever its size, so a voxel of 65,535 points needs 8,192 pages.
 
 The placement pass starts after every slot map write of the count pass has
 its write response. It reads every point and its rank again, looks up its
