@@ -69,8 +69,10 @@ endif
 # Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
 export HOLD_SLACK_MARGIN = 20
 
-# Time the reset, and refer every port to a register's clock, from clock tree synthesis on
+# Time the reset, and refer every port to a register's clock, from clock tree synthesis on. The flow
+# drops SDC_FILE before that stage, so the script finds the block's budgets by a name of its own.
 export PRE_CTS_TCL = $(SYN_DIR)/port_timing.tcl
+export PORT_TIMING_SDC = $(SDC_FILE)
 
 # Report slack by corner, cell counts, routing and the final rule check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl

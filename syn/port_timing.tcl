@@ -25,7 +25,7 @@ puts "Port delays refer to [get_full_name $reference]"
 
 # Read the port budgets, drive and load from the block's constraints, so they are set in one place
 set budgets [dict create]
-set channel [open $::env(SDC_FILE) r]
+set channel [open $::env(PORT_TIMING_SDC) r]
 foreach line [split [read $channel] "\n"] {
   if {[regexp {^set\s+(input_max|input_min|output_max|output_min|input_drive_cell|output_load)\s+(\S+)\s*$} $line -> name value]} {
     dict set budgets $name $value
@@ -34,10 +34,10 @@ foreach line [split [read $channel] "\n"] {
 close $channel
 foreach name {input_max input_min output_max output_min input_drive_cell output_load} {
   if {![dict exists $budgets $name]} {
-    error "port_timing.tcl: $::env(SDC_FILE) sets no $name"
+    error "port_timing.tcl: $::env(PORT_TIMING_SDC) sets no $name"
   }
 }
-puts "Port budgets from $::env(SDC_FILE): $budgets"
+puts "Port budgets from $::env(PORT_TIMING_SDC): $budgets"
 
 # Refer the port delays to the clock at that register from the tree on, because the ports of a unit
 # meet registers of its neighbours on the same tree, not the clock at i_clk. The delays at i_clk are
