@@ -67,7 +67,8 @@ Register port
 The slave handles one transaction at a time. A write needs both its AW and W
 beats, which may arrive in either order or together. When a write and a read
 are both presented to an idle slave in the same cycle, the write is taken
-first. Byte strobes are honoured per byte on every read-write register. An
+first. Byte strobes are honoured per byte on every read-write register.
+Address bits 1:0 are ignored, so every address names a whole register. An
 address that is not in the register map answers SLVERR, and a read of it
 returns zero. A write to a read-only register is ignored and answers OKAY.
 
@@ -165,7 +166,8 @@ it if it is an attention job.
 Registers
 ---------
 
-All registers are 32 bits wide. Counts that wrap are modulo 2^32.
+All registers are 32 bits wide. Counts that wrap are modulo 2^32. Bits that
+the map does not name read as 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
