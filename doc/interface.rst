@@ -259,7 +259,7 @@ the map does not name read as 0 and ignore writes.
      - ``PERF_QUERIES``
      - RO
      - 0
-     - Output records written
+     - Output records whose write response has arrived, OKAY or not
    * - 0x048
      - ``PERF_PAGE_FETCH``
      - RO
@@ -427,7 +427,7 @@ engine writes the status as one 32-byte beat at descriptor offset 96.
      - [7:0] error code, [31] 1
    * - 25
      - Points placed
-     - Records written (write response received)
+     - Output records whose write response has arrived, OKAY or not
    * - 26
      - Voxels in the table
      - Capped queries
