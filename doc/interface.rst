@@ -435,8 +435,8 @@ engine writes the status as one 32-byte beat at descriptor offset 96.
      - Pages allocated
      - Page fetches
    * - 28
-     - Job cycles, fetch to status write
-     - Job cycles, fetch to status write
+     - Cycles from the descriptor fetch request to the status write request
+     - Cycles from the descriptor fetch request to the status write request
    * - 29 to 31
      - 0
      - 0
