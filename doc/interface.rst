@@ -298,6 +298,9 @@ the map does not name read as 0 and ignore writes.
 
 The performance counters count while the block runs and are cleared by
 PERF_CLEAR. A clear and an increment in the same cycle leave the counter at 0.
+``PERF_PAGE_FETCH`` and ``PERF_COORD_FETCH`` count a fetch when the cache
+hands its request to the memory master, which can be many cycles before its
+address is on the bus.
 ``TABLE_OCCUPANCY`` and ``STASH_HIGH`` are cleared when a build starts and
 are not affected by PERF_CLEAR.
 
