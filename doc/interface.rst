@@ -366,8 +366,9 @@ ring never releases a later descriptor at the same index.
 Descriptor format
 ~~~~~~~~~~~~~~~~~
 
-A descriptor is 32 little-endian words. The engine reads the first 96 bytes
-and writes the last 32.
+A descriptor is 32 little-endian words. The engine reads the whole
+descriptor in one 4-beat burst, uses the first 96 bytes and writes the last
+32.
 
 .. list-table::
    :header-rows: 1
