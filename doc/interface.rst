@@ -340,7 +340,7 @@ ring never releases a later descriptor at the same index.
        compares it
      - Order is free. The engine sees the new value at most one cycle later
    * - ``RING_BASE_*`` or ``RING_SIZE`` written while ENABLE is set or BUSY
-     - The write is ignored
+     - The write is ignored and answers OKAY
    * - ENABLE cleared during a job
      - The job runs to its end. No further descriptor is fetched
    * - ENABLE cleared while a WAIT descriptor is held
