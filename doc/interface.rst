@@ -674,8 +674,10 @@ Queries
 ~~~~~~~
 
 The query array holds 8-byte records like the point array, sorted by the
-Morton code of their voxel (the order changes only the speed, never the
-result). The Q array holds 64 bytes a query, of which the first C are int8
+Morton code of their voxel (vx, vy, vz), which interleaves the bits of
+vx + 32,768, vy + 32,768 and vz + 32,768 with vx in the lowest bit. The order
+changes only the speed, never the result, and the cache's replacement and the
+performance figures assume this one. The Q array holds 64 bytes a query, of which the first C are int8
 values. Query j of a job has index j. The voxel of a query uses the edge
 exponent of the build that made the table.
 
