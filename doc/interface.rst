@@ -488,8 +488,9 @@ Errors
      - The job completed
    * - 1
      - DESC_ERROR
-     - A validation rule failed, or a bias entry is not finite with magnitude
-       below 2^100 (checked when the bias table is loaded, before any record)
+     - A validation rule failed, or a bias entry of a head below H is not
+       finite with magnitude below 2^100 (checked when the bias table is
+       loaded, before any record)
    * - 2
      - NO_TABLE
      - Attention job without a valid table
