@@ -518,7 +518,9 @@ the failed job that were already issued complete, so some records or slot
 words may have been written.
 
 The status words of a failed job hold the error code. Words 25 to 27 are 0
-after DESC_ERROR or NO_TABLE, and word 25 of a failed build is 0. The error
+after NO_TABLE and after a DESC_ERROR of validation. After a DESC_ERROR of
+the bias check, word 25 is 0 and words 26 and 27 count the capped queries and
+page fetches made before it. Word 25 of a failed build is 0. The error
 code in ``STATUS`` and ``ERR_INFO`` stays until the next error or a reset.
 
 When the status write itself gets an error response, the engine records
