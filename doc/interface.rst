@@ -528,8 +528,10 @@ BUS_ERROR with STATUS_WRITE_FAILED in ``ERR_INFO``, increments the head, sets
 ERROR and halts without another write. This holds for a status write after a
 successful job too.
 
-A build job invalidates the hash table when it starts. A build that ends
-with an error leaves no valid table.
+A build starts when it leaves its fetch, validation and WAIT hold, and only
+then invalidates the hash table. A build descriptor that ends before that (an
+error response on its fetch, DESC_ERROR or ABORT) leaves the table as it was.
+A build that ends with an error after it has started leaves no valid table.
 
 Build job
 ---------
