@@ -470,8 +470,7 @@ table is one whose build completed without error, with no later build
 started. A build whose status write fails has not completed without error,
 so it leaves no valid table. Validation and the NO_TABLE check take place
 right after the fetch, before a WAIT descriptor is held, and a descriptor
-that fails either never starts. A build that ends with DESC_ERROR therefore
-leaves the table as it was.
+that fails either never starts.
 
 Errors
 ~~~~~~
