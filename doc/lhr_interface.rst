@@ -160,7 +160,7 @@ When a column opens, it takes the next column number (0, 1, 2 and so on,
 modulo 2^16, counted from the first column after the clear pass). If a buffer
 is FREE in that cycle, it becomes ACCUM and the column accumulates. If no
 buffer is FREE, the column is dropped whole: its events are discarded,
-``DROPPED`` counts it, and ``IRQ_STATUS.COL_DROP`` is set in that cycle.
+``DROPPED`` counts it, and ``IRQ_STATUS.COL_DROP`` is set.
 Every column is therefore either complete or dropped, and accumulation
 starts only at a column boundary. The next column that accumulates carries
 the number of columns dropped since the previous accumulating column
