@@ -372,11 +372,12 @@ smallest of eight, the number waiting, the room, and the slots left before
 the next 4 KiB boundary. Each record is two beats, low 64 bits first.
 
 ``RING_WR`` moves only over records whose burst has an OKAY response. A read
-sees the records of a burst from the second cycle after the cycle in which
-its OKAY response is taken. Bursts are published in the order they were issued, so software never sees a slot
-that has not been written. When a burst with a column record is published,
-``IRQ_STATUS.COL_DONE`` is set. At the first response other than OKAY the
-index freezes (see Stopping, halting and starting again).
+sees the records of a burst from the second cycle after the cycle in which its
+OKAY response is taken. Bursts are published in the order they were issued, so
+software never sees a slot that has not been written. When a burst with a
+column record is published, ``IRQ_STATUS.COL_DONE`` is set. At the first
+response other than OKAY the index freezes (see Stopping, halting and starting
+again).
 
 Software may write ``RING_RD`` at any time, with a value from the previous
 ``RING_RD`` up to ``RING_WR``. A write of ``RING_RD`` and a publication in the

@@ -670,18 +670,17 @@ measurement over the range of widths of LHR-05.
 Publication and RING_RD in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ring_meet first finds the latency from a write response to the publication
-at the ports. While the sensor plays, the reader
-pauses and the memory holds every response. Seven probes then release the
-oldest held response each and read ``RING_WR`` K = 0 to 6 cycles after its
-handshake, and back to back after that. A read that still shows the old
-index puts the publication (the last cycle of the old value) at or after the
-read, and one that shows the new index puts it before. The checker takes the
-intersection of these bounds over all probes and fails unless it is exactly
-one cycle. With the seed of the test list the publication comes 1 cycle
-after the response's handshake, so a read sees the records from the second
-cycle after it, as the specification gives. The checker requires only that
-the probes agree, not that value.
+ring_meet first finds the latency from a write response to the publication at
+the ports. While the sensor plays, the reader pauses and the memory holds
+every response. Seven probes then release the oldest held response each and
+read ``RING_WR`` K = 0 to 6 cycles after its handshake, and back to back after
+that. A read that still shows the old index puts the publication (the last
+cycle of the old value) at or after the read, and one that shows the new index
+puts it before. The checker takes the intersection of these bounds over all
+probes and fails unless it is exactly one cycle. With the seed of the test
+list the publication comes 1 cycle after the response's handshake, so a read
+sees the records from the second cycle after it, as the specification gives.
+The checker requires only that the probes agree, not that value.
 
 Seven ``meet`` steps follow, each with a response released D = 0 to 6 cycles
 before the cycle in which the ``RING_RD`` write is presented. The write gives
