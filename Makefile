@@ -5,6 +5,7 @@ include tools/synth.mk
 
 RTL_F     := rtl/ty_pta.f
 LHR_F     := rtl/ty_lhr.f
+MODELS_F  := rtl/ty_macro_models.f
 BUILD     := build
 VARIANTS  := 1_1 1_0 0_1 0_0
 bias_of    = $(word 1,$(subst _, ,$(1)))
@@ -29,9 +30,9 @@ lint-pta: $(addprefix lint-,$(VARIANTS))
 
 lint-%:
 	@echo "lint BIAS_EN=$(call bias_of,$*) RADIUS_EN=$(call radius_of,$*)"
-	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module ty_pta_top \
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) -f $(MODELS_F) --top-module ty_pta_top \
 	  -GBIAS_EN=$(call bias_of,$*) -GRADIUS_EN=$(call radius_of,$*)
-	$(SLANG) -q -f $(RTL_F) --top ty_pta_top \
+	$(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top ty_pta_top \
 	  -G BIAS_EN=$(call bias_of,$*) -G RADIUS_EN=$(call radius_of,$*)
 
 # Model self-tests, unit and top-level tests
@@ -60,8 +61,8 @@ LHR_UNIT_RUNNERS := dv/lhr/unit/hist/run_hist.py dv/lhr/unit/peak/run_peak.py dv
 
 lint-lhr:
 	@echo "lint ty_lhr_top"
-	$(VERILATOR) --lint-only -Wall rtl/lint/lhr.vlt -f $(LHR_F) --top-module ty_lhr_top
-	$(SLANG) -q -f $(LHR_F) --top ty_lhr_top
+	$(VERILATOR) --lint-only -Wall rtl/lint/lhr.vlt -f $(LHR_F) -f $(MODELS_F) --top-module ty_lhr_top
+	$(SLANG) -q -f $(LHR_F) -f $(MODELS_F) --top ty_lhr_top
 
 # Model self-tests, unit testbenches and top-level tests
 test-lhr: test-lhr-model test-lhr-unit test-lhr-top
@@ -89,8 +90,8 @@ FPS_F := rtl/ty_fps.f
 
 lint-fps:
 	@echo "lint ty_fps_top"
-	$(VERILATOR) --lint-only -Wall rtl/lint/fps.vlt -f $(FPS_F) --top-module ty_fps_top
-	$(SLANG) -q -f $(FPS_F) --top ty_fps_top
+	$(VERILATOR) --lint-only -Wall rtl/lint/fps.vlt -f $(FPS_F) -f $(MODELS_F) --top-module ty_fps_top
+	$(SLANG) -q -f $(FPS_F) -f $(MODELS_F) --top ty_fps_top
 
 elab-fps: ELAB_TOP := ty_fps_top
 elab-fps:

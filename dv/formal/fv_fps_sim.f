@@ -2,7 +2,8 @@ rtl/fps/ty_fps_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_ram_sp.sv
-rtl/common/models/fakeregfile_64x64.sv
+rtl/common/ty_ram_macro.sv
+-f rtl/ty_macro_models.f
 rtl/common/ty_ram_2p.sv
 rtl/common/ty_fifo_2p.sv
 rtl/fps/ty_fps_rd.sv

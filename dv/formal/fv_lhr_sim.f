@@ -1,3 +1,4 @@
++define+TY_RAM_FLOPS
 rtl/lhr/ty_lhr_pkg.sv
 rtl/lhr/ty_lhr_sine_pkg.sv
 rtl/lhr/ty_lhr_range_pkg.sv

@@ -1,6 +1,6 @@
 +define+GATE_NETLIST
 rtl/lhr/ty_lhr_pkg.sv
-rtl/common/models/fakeregfile_64x64.sv
+-f rtl/ty_macro_models.f
 dv/common/tb_rand_pkg.sv
 dv/common/tb_text_pkg.sv
 dv/lhr/tb/tb_lhr_pkg.sv

@@ -1,3 +1,3 @@
 rtl/lhr/ty_lhr_pkg.sv
-rtl/common/models/fakeregfile_64x64.sv
+-f rtl/ty_macro_models.f
 dv/gate/tb_lhr_gate_reset.sv

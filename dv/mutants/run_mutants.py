@@ -39,6 +39,9 @@ BLOCKS = {
 FILE_LIST, TOP = BLOCKS["pta"][2:]
 BLOCK = "pta"
 
+# Simulation models of the memory macros, which the wrappers reach outside synthesis
+MODELS_LIST = "rtl/ty_macro_models.f"
+
 # Tychy-LHR runners: script, arguments that select one test, its logs (the simulator's
 # first) and its summary line
 LHR_RUNNERS = {
@@ -233,7 +236,7 @@ def run_runner_test(test, folder, timeout):
 
 def builds(folder):
     """Elaborate the shipped design in the copy; return '' or the first error."""
-    result = subprocess.run([SLANG, "-q", "-f", FILE_LIST, "--top", TOP],
+    result = subprocess.run([SLANG, "-q", "-f", FILE_LIST, "-f", MODELS_LIST, "--top", TOP],
                             cwd=folder, capture_output=True, text=True)
     if result.returncode == 0:
         return ""

@@ -1,4 +1,5 @@
 -f rtl/ty_pta.f
+-f rtl/ty_macro_models.f
 dv/common/tb_rand_pkg.sv
 dv/common/tb_text_pkg.sv
 dv/tb/tb_pkg.sv

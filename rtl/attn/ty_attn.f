@@ -5,6 +5,7 @@ rtl/common/ty_valid_delay.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
 rtl/common/ty_ram_2p.sv
+-f rtl/ty_macro_models.f
 rtl/common/ty_fifo_2p.sv
 rtl/attn/ty_fp_tables_pkg.sv
 rtl/attn/ty_attn_pkg.sv

@@ -14,12 +14,13 @@ module ty_ram_2p #(
     output logic [DATA_W-1:0] o_rdata
 );
 
-`ifdef SYNTHESIS
-  // Arrays over this size become PDK register files
+  // Arrays over this size become PDK register files, in simulation too. TY_RAM_FLOPS keeps them in
+  // flops for the formal harnesses' simulations, which look into the flop array.
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACROS = (DATA_W * DEPTH > FLOP_MAX_BITS);
-`else
+`ifdef TY_RAM_FLOPS
   localparam bit USE_MACROS = 1'b0;
+`else
+  localparam bit USE_MACROS = (DATA_W * DEPTH > FLOP_MAX_BITS);
 `endif
 
   // Macro shape by depth: 32x46, or rows of 64x64. The 128x64 register file is left out because
@@ -40,6 +41,9 @@ module ty_ram_2p #(
     logic [       ROW_W-1:0]            write_row;
     logic [       ROW_W-1:0]            read_row;
     logic [       ROW_W-1:0]            read_row_r;
+    logic [      DATA_W-1:0]            macro_rdata;
+    logic                               read_r;
+    logic [      DATA_W-1:0]            hold_r;
 
     assign wdata_pad = PAD_W'(i_wdata);
 
@@ -99,17 +103,29 @@ module ty_ram_2p #(
       end
     end
 
-    // Remember the row of the last read, so read data holds like one macro
+    // Remember the row of the last read
     if (ROWS > 1) begin : g_read_row
       always_ff @(posedge i_clk) begin
         if (i_re) read_row_r <= read_row;
       end
-
-      assign o_rdata = DATA_W'(row_rdata[read_row_r]);
     end else begin : g_read_one
       assign read_row_r = '0;
-      assign o_rdata    = DATA_W'(row_rdata[0]);
     end
+
+    assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
+
+    // No reset: the flag is known one cycle after i_re is
+    always_ff @(posedge i_clk) begin
+      read_r <= i_re;
+    end
+
+    // Hold the read word, because a register file drives no defined word after a cycle without
+    // a read
+    always_ff @(posedge i_clk) begin
+      if (read_r) hold_r <= macro_rdata;
+    end
+
+    assign o_rdata = read_r ? macro_rdata : hold_r;
   end else begin : g_flops
     // One cycle read latency; read data holds until the next read
     logic [DATA_W-1:0] mem_r[DEPTH];

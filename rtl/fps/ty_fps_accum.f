@@ -2,5 +2,6 @@ rtl/fps/ty_fps_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
+-f rtl/ty_macro_models.f
 rtl/fps/ty_fps_accum_div.sv
 rtl/fps/ty_fps_accum.sv

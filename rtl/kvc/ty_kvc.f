@@ -3,6 +3,7 @@ rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
 rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
+-f rtl/ty_macro_models.f
 rtl/kvc/ty_kvc_pkg.sv
 rtl/kvc/ty_kvc_lru.sv
 rtl/kvc/ty_kvc_tags.sv

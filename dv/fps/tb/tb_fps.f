@@ -1,4 +1,5 @@
 -f rtl/ty_fps.f
+-f rtl/ty_macro_models.f
 dv/common/tb_rand_pkg.sv
 dv/common/tb_text_pkg.sv
 dv/fps/tb/tb_fps_pkg.sv

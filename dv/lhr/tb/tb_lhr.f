@@ -1,4 +1,5 @@
 -f rtl/ty_lhr.f
+-f rtl/ty_macro_models.f
 dv/common/tb_rand_pkg.sv
 dv/common/tb_text_pkg.sv
 dv/lhr/tb/tb_lhr_pkg.sv

@@ -119,15 +119,26 @@ module tb_ty_hash;
   end
 
   // Snapshot of the bucket memories
-  tb_bucket_t ram_copy[RAM_COUNT][RAM_DEPTH];
-  logic       snap;
+  localparam int BUCKET_W = $bits(tb_bucket_t);
+
+  logic [BUCKET_W-1:0] ram_copy[RAM_COUNT][RAM_DEPTH];
+  logic                snap;
+
+  // Each bucket memory is a row of 128x64 macros
+  localparam int MACRO_W = 64;
+  localparam int MACRO_COLS = (BUCKET_W + MACRO_W - 1) / MACRO_W;
 
   for (genvar r = 0; r < RAM_COUNT; r++) begin : g_peek
-    localparam int RAM = r;
-    always @(posedge clk) begin
-      if (snap) begin
-        for (int a = 0; a < RAM_DEPTH; a++) begin
-          ram_copy[RAM][a] = u_dut.g_ram[RAM].u_ram.g_flops.mem_r[a];
+    for (genvar c = 0; c < MACRO_COLS; c++) begin : g_col
+      localparam int RAM = r;
+      localparam int LOW = c * MACRO_W;
+      localparam int WIDTH = (BUCKET_W - LOW < MACRO_W) ? BUCKET_W - LOW : MACRO_W;
+      always @(posedge clk) begin
+        if (snap) begin
+          for (int a = 0; a < RAM_DEPTH; a++) begin
+            ram_copy[RAM][a][LOW+:WIDTH] =
+                u_dut.g_ram[RAM].u_ram.g_macros.g_row[0].g_col[c].u_macro.g_128x64.u_macro.mem[a][WIDTH-1:0];
+          end
         end
       end
     end

@@ -1,6 +1,8 @@
 rtl/fps/ty_fps_pkg.sv
 rtl/common/ty_fifo.sv
+rtl/common/ty_ram_macro.sv
 rtl/common/ty_ram_sp.sv
+-f rtl/ty_macro_models.f
 rtl/fps/ty_fps_store.sv
 rtl/fps/ty_fps_lanes_lane.sv
 rtl/fps/ty_fps_lanes_argmax.sv
