@@ -63,6 +63,10 @@ module ty_cmd
   localparam int unsigned BEAT_IDX_W = $clog2(DESC_BEATS);
   localparam int unsigned STATUS_OFFSET = DESC_STATUS_BEAT * AXI_BEAT_BYTES;
   localparam int unsigned STATUS_VALID_BIT = 31;
+  // A write response reaches the job counters two cycles after the write master reports idle
+  // (registered in ty_axi_wr and again in ty_out), so the status waits that long
+  localparam int unsigned EVENT_DEPTH = 2;
+  localparam int unsigned SETTLE_W = $clog2(EVENT_DEPTH + 1);
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -107,6 +111,7 @@ module ty_cmd
   logic     [           31:0]       records_r;
   logic     [           31:0]       capped_r;
   logic     [           31:0]       page_fetch_r;
+  logic     [   SETTLE_W-1:0]       settle_r;
 
   logic                             desc_bad;
   logic                             is_build;
@@ -119,6 +124,8 @@ module ty_cmd
   logic                             job_fault;
   error_e                           job_fault_code;
   logic                             finished;
+  logic                             quiet;
+  logic                             settled;
   logic                             status_sent;
   logic                             retire;
   beat_t                            status_beat;
@@ -217,6 +224,10 @@ module ty_cmd
     status_beat[159:128] = cycles_r;
   end
 
+  // Both masters idle, and every event of their last responses counted
+  assign quiet = i_rd_idle && i_wr_idle && (state_r == S_DRAIN || flush_held_r);
+  assign settled = quiet && (settle_r == SETTLE_W'(EVENT_DEPTH));
+
   assign status_sent = (!wr_req_valid_r || i_wr_req_ready) && (!wr_beat_valid_r || i_wr_beat_ready);
   assign retire = (state_r == S_STATUS_WAIT) && i_wr_done;
 
@@ -243,8 +254,8 @@ module ty_cmd
       else if (finished) state_nxt = S_DRAIN;
       S_DRAIN:
       if (job_fault) state_nxt = S_FLUSH;
-      else if (i_rd_idle && i_wr_idle) state_nxt = S_STATUS;
-      S_FLUSH: if (flush_held_r && i_rd_idle && i_wr_idle) state_nxt = S_STATUS;
+      else if (settled) state_nxt = S_STATUS;
+      S_FLUSH: if (settled) state_nxt = S_STATUS;
       S_STATUS: if (status_sent) state_nxt = S_STATUS_WAIT;
       S_STATUS_WAIT: if (i_wr_done) state_nxt = S_IDLE;
       default: state_nxt = S_IDLE;
@@ -273,6 +284,7 @@ module ty_cmd
       wr_req_valid_r  <= 1'b0;
       wr_beat_valid_r <= 1'b0;
       beat_idx_r      <= '0;
+      settle_r        <= '0;
     end else begin
       state_r       <= state_nxt;
       set_done_r    <= 1'b0;
@@ -313,6 +325,10 @@ module ty_cmd
         flush_held_r <= 1'b1;
         if (state_nxt != S_FLUSH) flush_r <= 1'b0;
       end
+
+      // Count idle cycles before the status
+      if (!(state_r inside {S_DRAIN, S_FLUSH}) || !quiet) settle_r <= '0;
+      else if (!settled) settle_r <= settle_r + 1'b1;
 
       // Status write
       if (state_nxt == S_STATUS && state_r != S_STATUS) begin
@@ -446,6 +462,10 @@ module ty_cmd
   a_status_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req_valid |-> o_wr_req.addr[4:0] == '0);
+  a_no_event_after_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {S_STATUS, S_STATUS_WAIT} || state_nxt == S_STATUS) |->
+      !(i_evt.query_done || i_evt.capped || i_evt.page_fetch));
 `endif
 
 endmodule

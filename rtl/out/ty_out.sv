@@ -409,10 +409,8 @@ module ty_out
       active_r     <= 1'b0;
       done_count_r <= '0;
       done_r       <= 1'b0;
-      evt_query_r  <= 1'b0;
     end else begin
-      done_r      <= 1'b0;
-      evt_query_r <= i_wr_done;
+      done_r <= 1'b0;
       if (i_start) begin
         active_r     <= (i_cfg.count != '0);
         done_count_r <= '0;
@@ -425,6 +423,12 @@ module ty_out
         end
       end
     end
+  end
+
+  // Report every record response, also those that arrive while the job is flushed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) evt_query_r <= 1'b0;
+    else evt_query_r <= i_wr_done;
   end
 
   assign o_done      = done_r;
