@@ -357,6 +357,11 @@ reference written from the specification.
        responses and flushes
    * - ty_cmd, ty_regs
      - Directed register and ring sequences with stub units
+   * - ty_cmd with ty_out and both masters
+     - Attention jobs of 24 records whose write responses come 200 cycles
+       after each burst, with SLVERR on the third record and with ABORT
+       while records are in flight. Status word 25 and the rise of
+       PERF_QUERIES must equal the record responses that the memory sent
    * - RAM wrapper, RAM FIFO
      - Macro tiling against a reference array, ordering under random rates
 

@@ -1,0 +1,16 @@
+rtl/pkg/ty_pta_pkg.sv
+rtl/common/ty_fifo.sv
+rtl/common/ty_skid.sv
+rtl/common/ty_rr_arb.sv
+rtl/common/ty_axil_slave.sv
+rtl/common/ty_ram_macro.sv
+rtl/common/ty_ram_sp.sv
+-f rtl/ty_macro_models.f
+rtl/common/ty_fifo_ram.sv
+rtl/axi/ty_axi_rd.sv
+rtl/axi/ty_axi_wr.sv
+rtl/cmd/ty_cmd_check.sv
+rtl/cmd/ty_cmd.sv
+rtl/cmd/ty_regs.sv
+-f rtl/out/ty_out.f
+dv/unit/cmd/tb_ty_cmd_records.sv
