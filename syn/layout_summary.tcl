@@ -77,3 +77,15 @@ puts $channel "wiring_faults [check_wiring]"
 puts $channel "drc_violations $drc_count"
 close $channel
 puts "Layout summary in $::env(REPORTS_DIR)/6_summary.txt"
+
+# Time the paths apart from those straight from an input to an output, which no port budget lets meet
+group_path -name through -from [all_inputs -no_clocks] -to [all_outputs]
+set channel [open $::env(REPORTS_DIR)/6_summary.txt a]
+foreach corner $::env(CORNERS) {
+  foreach group {core_clk through} {
+    set paths [find_timing_paths -path_delay max -corner $corner -path_group $group -group_path_count 1]
+    set slack [expr {[llength $paths] ? [format %.1f [get_property [lindex $paths 0] slack]] : "none"}]
+    puts $channel "setup_${corner}_${group}_ps $slack"
+  }
+}
+close $channel

@@ -9,6 +9,7 @@ BUILD = pathlib.Path("build/synth")
 CORNERS = ("WC", "BC")
 COUNT_KEYS = ("cells", "flops", "macros", "nets", "routed_nets", "wiring_faults", "drc_violations")
 SLACK_KEYS = tuple(f"{check}_{corner}_ps" for corner in CORNERS for check in ("setup", "hold"))
+GROUP_KEYS = tuple(f"setup_{corner}_{group}_ps" for group in ("core_clk", "through") for corner in CORNERS)
 
 
 def read_summary(unit, problems):
@@ -33,6 +34,16 @@ def read_summary(unit, problems):
             problems.append(f"{unit}: summary gives no {key}")
         except ValueError:
             problems.append(f"{unit}: {key} '{figures[key]}' is not a count")
+    for key in GROUP_KEYS:
+        if figures.get(key) == "none":
+            values[key] = None
+            continue
+        try:
+            values[key] = float(figures[key])
+        except KeyError:
+            problems.append(f"{unit}: summary gives no {key}")
+        except ValueError:
+            problems.append(f"{unit}: {key} '{figures[key]}' is not a number")
     for key in ("area_um2",) + SLACK_KEYS:
         try:
             values[key] = float(figures[key])
@@ -117,6 +128,16 @@ def main():
         widths = [max(len(line[column]) for line in [header] + lines) for column in range(len(header))]
         for line in [header] + lines:
             print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
+
+    # Split the setup slack of units with paths from an input straight to an output
+    for unit, values, equivalence, commit in rows:
+        if all(values.get(f"setup_{corner}_through_ps") is None for corner in CORNERS):
+            continue
+        split = ", ".join(
+            f"{corner} {values.get(f'setup_{corner}_core_clk_ps')} ps other paths, "
+            f"{values.get(f'setup_{corner}_through_ps')} ps input to output"
+            for corner in CORNERS)
+        print(f"THROUGH {unit}: setup {split}")
 
     # Name what is missing, then what misses the sign-off criteria
     for problem in problems:
