@@ -66,8 +66,12 @@ Running the tests
 ``make test-fps-top`` runs every test in ``dv/fps/tests/tests.txt``. You can
 run a selection with ``python3 dv/fps/run_tests.py -j 2 -k NAME``. Each line
 of the list gives a name, a case in ``dv/fps/tests/cases/``, a seed and the
-memory's plusargs. A line that ends in ``# known: reason`` is a known failure,
-which is reported and does not fail the run.
+memory's plusargs. A line that ends in ``# known[TARGET; TARGET]: REASON`` is
+a known failure, judged as the Verification document's section Known failures
+describes. Only ``TARGET`` lines can be named here (the text before
+``: measured``), because the checker prints every other failed check as an
+``ERROR`` line with no stable name, and any ``ERROR`` line fails the test. The
+list holds no known failure.
 
 Each test runs in three steps, in ``build/fps_tests/NAME``, with the design's
 flops and memories started from random values drawn from the seed

@@ -300,9 +300,15 @@ took 447 s of wall time and 9.4 minutes of CPU time for the 53 tests, against
 500 s and 6.9 minutes for the 49 tests before ring_meet, clear_length,
 stop_mid_burst, regs_strobes and the cover points were added. The new tests
 took 20, 10, 14 and 14 s of that wall time. The longest test,
-``total_saturate``, takes about 60 s on the shared machine. A line of the test list that
-ends in ``# known: REASON`` is run and reported, but its failure does not
-fail the run. The runner ends with ``N passed, N failed``. ``--x-start``
+``total_saturate``, takes about 60 s on the shared machine. The runner ends
+with ``N passed, N failed``.
+
+A line of the test list that ends in ``# known[TARGET; TARGET]: REASON`` is
+a known failure, judged as the Verification document's section Known failures
+describes. Only ``TARGET`` lines can be named here (the text before
+``: measured``), because the checker prints every other failed check as an
+``ERROR`` line with no stable name, and any ``ERROR`` line fails the test. The
+list holds no known failure. ``--x-start``
 starts the design from unknown values instead. Runs of the same test from
 two shells wait for each other, because they share the test's folder.
 

@@ -55,6 +55,42 @@ in ``dv/tests/tests.txt``. ``dv/run_tests.py`` runs each one in three steps:
 
 You run a subset with ``python3 dv/run_tests.py -k PATTERN``.
 
+Known failures
+--------------
+
+A test that fails for a reason not yet fixed stays in ``dv/tests/tests.txt``
+with the check lines it fails and its reason, for example::
+
+   accuracy  accuracy  42 +lat_min=1 +lat_max=10 # known[attn_k16_max_ulp; attn_k32_max_ulp]: REASON
+
+A name in the brackets is the name of one check line: the word after
+``TARGET``, or the text between ``PASS`` or ``FAIL`` and the first colon. The
+runner reports the test as KNOWN-FAIL, which does not fail the run, only when
+all of these hold:
+
+- The simulation ended with ``SIM PASS`` and exit status 0, so there was no
+  time-out, watchdog, assertion failure or simulator error.
+- The checker ran to its closing ``CHECK FAIL N errors`` line, every verdict
+  line parsed, and N equals the number of failed lines it printed.
+- Every named line was printed and failed, and no other line failed.
+
+Anything else is a FAIL, and the run exits non-zero. The lines ``checker``,
+``inputs``, ``simulation`` and ``sim.log`` cannot be named, because they say
+that the check could not run. A checker that cannot import its packages or
+read its inputs prints ``FAIL checker``. A known test that passes every check
+is reported as KNOWN-PASS and fails the run, as does a named line that passes
+while the others fail. The known-issues list must hold a true line and a
+reason for each issue, so the change that fixes a test also removes or
+narrows its listing.
+
+Unit tests list known failures in the ``KNOWN`` table of
+``dv/unit/run_units.py``, with the start of each ``FAIL`` line the testbench
+may print. A listed unit runs with ``SIM_MAX_ERRORS=1``, so the simulation
+stops at its first error, and the failure is accepted only when the
+testbench's closing ``TOP: FAIL`` error is reached and every other ``FAIL``
+line starts with a named line. The table is empty. The coverage run judges
+known failures the same way and merges no failed run.
+
 Start state
 -----------
 

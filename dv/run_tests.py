@@ -38,7 +38,7 @@ def parse_list(path):
 
 
 def run_test(test, timeout):
-    out_dir = (GATE_BUILD if netlist else BUILD) / test.name
+    out_dir = BUILD / test.name
     rel_dir = out_dir.relative_to(ROOT)
 
     # Build the simulator command for the netlist or the RTL
@@ -61,15 +61,22 @@ def run_test(test, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests.")
     runner.add_arguments(parser, timeout=1800, test_list=TEST_LIST)
+    parser.add_argument("--build", default=None,
+                        help="folder of the test folders (default build/tests)")
     parser.add_argument("--netlist", help="run this synthesized netlist of ty_pta_top from "
                         "unknown values, with the cell models, in place of the RTL")
     args = parser.parse_args()
-    global random_start, netlist
+    global random_start, netlist, BUILD
     random_start = not args.x_start and not args.netlist
     if args.netlist:
         if not Path(args.netlist).is_file():
             return runner.give_up(f"cannot read netlist {args.netlist}")
         netlist = str(Path(args.netlist).resolve())
+        BUILD = GATE_BUILD
+    if args.build:
+        BUILD = Path(args.build).resolve()
+    if ROOT not in BUILD.parents:
+        return runner.give_up(f"the build folder must lie inside {ROOT}")
 
     # Read and select the tests
     tests, errors = runner.read_list(Path(args.list), args.patterns, parse_list)

@@ -19,6 +19,18 @@ TAIL_LINES = 20
 CASE_CACHE = Path("build") / "cases"
 MODEL_PACKAGES = ("numpy", "scipy", "ml-dtypes")
 
+# Known failure in a test list: NAME CASE SEED ... # known[CHECK; CHECK]: REASON
+KNOWN_RE = re.compile(r"^known\s*\[(?P<lines>[^\]]*)\]\s*:\s*(?P<reason>\S.*)$")
+
+# Checker lines that a known failure may never name, because they say the check could not run
+UNNAMEABLE = ("checker", "inputs", "simulation", "sim.log")
+
+# Verdict lines of the checkers
+VERDICT_RE = re.compile(r"^(?P<verdict>PASS|FAIL) (?P<name>.+?)(?:: .*)?$")
+TARGET_RE = re.compile(r"^TARGET (?P<name>\S+) \S+ \S+ (?P<verdict>PASS|MISS)$")
+TARGET_TEXT_RE = re.compile(r"^TARGET (?P<name>.+?): measured .*: (?P<verdict>MET|MISSED)$")
+CHECK_RE = re.compile(r"^CHECK (?:PASS|FAIL (?P<count>\d+) errors\b.*)$")
+
 # CPU seconds of the steps run by this process, by kind of step
 CPU = {}
 CPU_LOCK = threading.Lock()
@@ -33,6 +45,7 @@ class Test:
     params: list
     known: str
     line_no: int
+    lines: list = field(default_factory=list)
 
 
 @dataclass
@@ -43,6 +56,18 @@ class Outcome:
     tail: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     seconds: float = 0.0
+    known_miss: bool = False
+
+    @property
+    def label(self):
+        """PASS, FAIL, KNOWN-FAIL (failed on its named lines alone) or KNOWN-PASS."""
+        if self.passed:
+            return "KNOWN-PASS" if self.test.known else "PASS"
+        return "KNOWN-FAIL" if self.test.known and self.known_miss else "FAIL"
+
+    @property
+    def fails_run(self):
+        return self.label in ("FAIL", "KNOWN-PASS")
 
 
 def parse_list(path, plusarg_re, param_re=None):
@@ -53,14 +78,30 @@ def parse_list(path, plusarg_re, param_re=None):
     for line_no, raw in enumerate(path.read_text().splitlines(), 1):
         text = raw
         known = ""
+        lines = []
+        comment = ""
         if "#" in text:
             text, comment = text.split("#", 1)
             comment = comment.strip()
-            if comment.startswith("known:"):
-                known = comment[len("known:"):].strip() or "no reason given"
         words = text.split()
         if not words:
             continue
+
+        # A known failure names the check lines it may fail, and its reason
+        if comment.startswith("known"):
+            match = KNOWN_RE.match(comment)
+            lines = [n.strip() for n in match.group("lines").split(";") if n.strip()] \
+                if match else []
+            if not match or not lines:
+                errors.append(f"{path.name} line {line_no}: a known failure needs "
+                              "'# known[CHECK; CHECK]: REASON'")
+                continue
+            bad = [n for n in lines if n in UNNAMEABLE]
+            if bad:
+                errors.append(f"{path.name} line {line_no}: '{bad[0]}' cannot be a known "
+                              "failure, because it says the check could not run")
+                continue
+            known = match.group("reason")
         if len(words) < 3:
             errors.append(f"{path.name} line {line_no}: needs NAME CASE SEED")
             continue
@@ -83,7 +124,7 @@ def parse_list(path, plusarg_re, param_re=None):
             errors.append(f"{path.name} line {line_no}: test '{name}' listed twice")
             continue
         names.add(name)
-        tests.append(Test(name, case, seed, plusargs, params, known, line_no))
+        tests.append(Test(name, case, seed, plusargs, params, known, line_no, lines))
     return tests, errors
 
 
@@ -179,6 +220,63 @@ def keep_case(out_dir, cached):
         shutil.rmtree(partial, ignore_errors=True)
 
 
+def read_checks(lines):
+    """Verdict lines of a check log: the names that passed and failed (an ERROR line fails
+    under no name), the failures that the closing CHECK line counts, and the lines that
+    look like verdicts but do not parse."""
+    passed, failed, unparsed = [], [], []
+    count = None
+    for raw in lines:
+        line = raw.rstrip()
+        word = line.split(" ", 1)[0]
+        if word == "CHECK":
+            match = CHECK_RE.match(line)
+            if match:
+                count = int(match.group("count") or 0)
+            else:
+                unparsed.append(line)
+        elif word in ("PASS", "FAIL"):
+            match = VERDICT_RE.match(line)
+            if match:
+                (passed if match.group("verdict") == "PASS" else failed).append(
+                    match.group("name"))
+            else:
+                unparsed.append(line)
+        elif word == "TARGET":
+            match = TARGET_RE.match(line) or TARGET_TEXT_RE.match(line)
+            if match:
+                (passed if match.group("verdict") in ("PASS", "MET") else failed).append(
+                    match.group("name"))
+            else:
+                unparsed.append(line)
+        elif word == "ERROR":
+            failed.append(None)
+    return passed, failed, count, unparsed
+
+
+def judge_known(test, lines):
+    """Why a known test's check log is not a failure of its named lines alone, or ''."""
+    passed, failed, count, unparsed = read_checks(lines)
+    if unparsed:
+        return f"check: unparsed line '{unparsed[0]}'"
+    if count is None:
+        return "check: no closing CHECK line with a count of failures"
+    if count != len(failed):
+        return f"check: the checker counts {count} failures, {len(failed)} verdict lines " \
+               "were printed"
+    other = [name for name in failed if name not in test.lines]
+    if other:
+        first = f"'{other[0]}'" if other[0] else "an ERROR line"
+        return f"check: {len(other)} failures outside the named lines, first {first}"
+    missing = [name for name in test.lines if name not in passed and name not in failed]
+    if missing:
+        return f"check: named line '{missing[0]}' was not printed"
+    stale = [name for name in test.lines if name not in failed]
+    if stale and failed:
+        return f"check: named line '{stale[0]}' passed, so the listing must drop it"
+    return ""
+
+
 def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before_sim=None):
     """Generate the case with the model package, simulate it and check the results.
 
@@ -234,12 +332,33 @@ def run_case(test, root, out_dir, case_json, model, sim_command, timeout, before
     check_log = out_dir / "check.log"
     error = run_step([sys.executable, "-m", f"{model}.check_case", str(case_rel),
                       "--dir", str(rel_dir)], check_log, timeout, root, "check")
+    lines = tail(check_log, 100000)
+    if test.known and not (error and "timed out" in error):
+        return known_outcome(test, lines, error, failed, check_log, start)
     if error:
         return failed(f"check: {error}", check_log)
-    if not any(line.strip() == "CHECK PASS" for line in tail(check_log, 100000)):
+    if not any(line.strip() == "CHECK PASS" for line in lines):
         return failed("check: no CHECK PASS line", check_log)
 
     return Outcome(test, True, seconds=time.monotonic() - start)
+
+
+def known_outcome(test, lines, error, failed, check_log, start):
+    """Outcome of a known test whose simulation passed: a known failure only when every
+    failed check is one of its named lines, each of them failed and the checker ran to its
+    end; a pass of the checker is KNOWN-PASS."""
+    reason = judge_known(test, lines)
+    if reason:
+        return failed(reason, check_log)
+    if not read_checks(lines)[1]:
+        if error or not any(line.strip() == "CHECK PASS" for line in lines):
+            return failed(f"check: {error or 'no CHECK PASS line'} with no failed check",
+                          check_log)
+        return Outcome(test, True, seconds=time.monotonic() - start)
+    outcome = failed(f"check: failed on its named lines ({'; '.join(test.lines)})", check_log)
+    outcome.known_miss = True
+    outcome.tail = []
+    return outcome
 
 
 def add_arguments(parser, timeout, test_list=None, jobs=None):
@@ -294,13 +413,14 @@ def run_all(tests, run_one, jobs, errors=(), began=None):
             outcomes.append(outcome)
             print_outcome(outcome)
 
-    # Print the totals, last the line that CI reads
-    failed_names = sorted(o.test.name for o in outcomes if not o.passed and not o.test.known)
+    # Print the totals, last the line that CI reads. A KNOWN-PASS fails the run, because
+    # its listing no longer holds.
+    failed_names = sorted(o.test.name for o in outcomes if o.fails_run)
     if failed_names:
         print("failed: " + " ".join(failed_names))
-    passed = sum(o.passed for o in outcomes)
-    known_failed = sum(not o.passed and bool(o.test.known) for o in outcomes)
-    failed = sum(not o.passed and not o.test.known for o in outcomes) + len(errors)
+    passed = sum(o.label == "PASS" for o in outcomes)
+    known_failed = sum(o.label == "KNOWN-FAIL" for o in outcomes)
+    failed = len(failed_names) + len(errors)
     if began is not None:
         print(f"wall time {time.monotonic() - began:.0f} s")
     print(cpu_text())
@@ -312,12 +432,13 @@ def run_all(tests, run_one, jobs, errors=(), began=None):
 def print_outcome(outcome):
     test = outcome.test
     seconds = f"{outcome.seconds:.0f} s"
-    if outcome.passed and test.known:
-        print(f"KNOWN-PASS {test.name} ({seconds}): listed as known ({test.known})")
-    elif outcome.passed:
+    label = outcome.label
+    if label == "KNOWN-PASS":
+        print(f"KNOWN-PASS {test.name} ({seconds}): listed as known ({test.known}), so the "
+              "listing must be cleared")
+    elif label == "PASS":
         print(f"PASS {test.name} ({seconds})")
     else:
-        label = "KNOWN-FAIL" if test.known else "FAIL"
         print(f"{label} {test.name} ({seconds}): {outcome.reason}")
         if test.known:
             print(f"  known issue: {test.known}")

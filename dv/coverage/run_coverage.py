@@ -122,6 +122,15 @@ class Run:
     data: Path = None
     seconds: float = 0.0
     log: Path = None
+    known_miss: bool = False
+
+    @property
+    def label(self):
+        """As the test runners judge it: a known run that passes, or fails outside its named
+        lines, fails."""
+        if self.passed:
+            return "KNOWN-PASS" if self.known else "PASS"
+        return "KNOWN-FAIL" if self.known and self.known_miss else "FAIL"
 
 
 @dataclass
@@ -256,12 +265,13 @@ def run_top(block, test, build, suite, timeout):
                               timeout, before_sim=lambda: wait_build(build))
     return Run(test.name, "top", block, known=test.known, passed=outcome.passed,
                reason=outcome.reason, data=data, seconds=outcome.seconds,
-               log=out_dir / "check.log")
+               log=out_dir / "check.log", known_miss=outcome.known_miss)
 
 
 # Unit test: optional set-up step, then the testbench, judged by its runner's own check
 
-def run_unit(block, name, seed, plusargs, pre, build, known, check, folder, timeout):
+def run_unit(block, name, seed, plusargs, pre, build, known, check, folder, timeout,
+             miss=None):
     start = time.monotonic()
     out_dir = OUT / folder / name
     shutil.rmtree(out_dir, ignore_errors=True)
@@ -287,7 +297,15 @@ def run_unit(block, name, seed, plusargs, pre, build, known, check, folder, time
                      log, timeout, kind="simulation")
     if error:
         return done(f"simulation: {error}")
-    return done(check(log.read_text(errors="replace")))
+
+    # Accept a known unit's failure only on its named lines
+    text = log.read_text(errors="replace")
+    reason = check(text)
+    if reason and known and miss is not None:
+        why = miss(text)
+        run.known_miss = not why
+        reason = f"{reason}; {why}" if why else reason
+    return done(reason)
 
 
 # Exclusions: PATTERN | LINE REGEX or * | reason
@@ -552,7 +570,8 @@ def write_report(block, files, shared, stamp, cover_text, seconds):
                  f"{sum(r.kind == 'unit' for r in merged)} unit)")
     for run in runs:
         if not run.passed:
-            label = "known failure, not merged" if run.known else "FAILED, not merged"
+            label = "known failure, not merged" if run.label == "KNOWN-FAIL" \
+                else "FAILED, not merged"
             lines.append(f"  {run.name}: {label}: {run.reason}")
     for name, reason in block.skipped:
         lines.append(f"  {name}: not run: {reason}")
@@ -637,9 +656,10 @@ def gather(blocks, patterns, timeout):
                                       "whose coverage is not that of the RTL"))
                 continue
             build = build_for("pta", top, flist, top)
-            jobs.append((block, name, lambda n=name, s=seed, a=plusargs, p=pre, b=build:
-                         run_unit("pta", n, s, a, p, b, known.get(n, ""), check, "unit",
-                                  timeout)))
+            jobs.append((block, name, lambda n=name, s=seed, a=plusargs, p=pre, b=build, t=top:
+                         run_unit("pta", n, s, a, p, b, known[n][1] if n in known else "",
+                                  check, "unit", timeout,
+                                  lambda text: module.known_miss(n, t, text))))
 
     if "lhr" in blocks:
         block = blocks["lhr"]
@@ -698,8 +718,10 @@ def merge(block, timeout):
     """Merge the block's passing runs; return the merged data and lcov files, or None."""
     out = block.out
     for run in block.runs:
-        if not run.passed and not run.known:
+        if run.label == "FAIL":
             block.problems.append(f"{run.kind} run {run.name} failed: {run.reason}")
+        if run.label == "KNOWN-PASS":
+            block.problems.append(f"{run.kind} run {run.name} passed but is listed as known")
         if run.passed and not run.data.is_file():
             block.problems.append(f"{run.name} passed but wrote no coverage data")
     data = [r.data for r in block.runs if r.passed and r.data.is_file()]
@@ -843,10 +865,7 @@ def main():
         except Exception as error:  # a crash of the runner is a failed run
             run = Run(name, "?", block.name, reason=f"runner error: {error!r}")
         block.runs.append(run)
-        if run.passed:
-            label = "KNOWN-PASS" if run.known else "PASS"
-        else:
-            label = "KNOWN-FAIL" if run.known else "FAIL"
+        label = run.label
         print(f"{label} {run.block} {run.kind} {run.name} ({run.seconds:.0f} s)"
               f"{': ' + run.reason if run.reason else ''}", flush=True)
     build_pool.shutdown()

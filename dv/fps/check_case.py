@@ -8,9 +8,14 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-import numpy as np
+# Keep an import failure for main, which reports it as a failed check
+try:
+    import numpy as np
 
-from dv.fps.gen_case import COUNTERS, ERRORS, REG
+    from dv.fps.gen_case import COUNTERS, ERRORS, REG
+    IMPORT_ERROR = None
+except ImportError as error:
+    IMPORT_ERROR = error
 
 CLEAR_CYCLES = 4096
 CLEAR_SLACK = 16
@@ -575,8 +580,22 @@ def main():
     parser.add_argument("case", help="case description (JSON)")
     parser.add_argument("--dir", required=True, help="folder of the run")
     args = parser.parse_args()
-    case = json.loads(Path(args.case).read_text())
-    return Checker(case, Path(args.dir)).run()
+    if IMPORT_ERROR is not None:
+        print(f"FAIL checker: cannot import {IMPORT_ERROR.name}: {IMPORT_ERROR}")
+        print("CHECK FAIL 1 errors, first: checker")
+        return 1
+
+    # Report a checker that stops early as one more failed check
+    checker = None
+    try:
+        case = json.loads(Path(args.case).read_text())
+        checker = Checker(case, Path(args.dir))
+        return checker.run()
+    except Exception as error:
+        print(f"FAIL checker: {type(error).__name__}: {error}")
+        count = len(checker.errors) + 1 if checker else 1
+        print(f"CHECK FAIL {count} errors, first: checker")
+        return 1
 
 
 if __name__ == "__main__":

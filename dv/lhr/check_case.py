@@ -7,9 +7,14 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from dv.lhr.gen_case import config_from_json
-from dv.lhr.model import detect
-from dv.lhr.model import lhr_model as lm
+# Keep an import failure for main, which reports it as a failed check
+try:
+    from dv.lhr.gen_case import config_from_json
+    from dv.lhr.model import detect
+    from dv.lhr.model import lhr_model as lm
+    IMPORT_ERROR = None
+except ImportError as error:
+    IMPORT_ERROR = error
 
 PROCESS_CYCLES = 4160
 PUBLISH_CYCLES = 256
@@ -673,8 +678,22 @@ def main():
     parser.add_argument("case", help="case JSON")
     parser.add_argument("--dir", required=True, help="test build folder")
     args = parser.parse_args()
-    case = json.loads(Path(args.case).read_text())
-    return Checker(case, Path(args.dir)).run()
+    if IMPORT_ERROR is not None:
+        print(f"FAIL checker: cannot import {IMPORT_ERROR.name}: {IMPORT_ERROR}")
+        print("CHECK FAIL 1 errors, first: checker")
+        return 1
+
+    # Report a checker that stops early as one more failed check
+    checker = None
+    try:
+        case = json.loads(Path(args.case).read_text())
+        checker = Checker(case, Path(args.dir))
+        return checker.run()
+    except Exception as error:
+        print(f"FAIL checker: {type(error).__name__}: {error}")
+        count = len(checker.errors) + 1 if checker else 1
+        print(f"CHECK FAIL {count} errors, first: checker")
+        return 1
 
 
 if __name__ == "__main__":

@@ -5,15 +5,20 @@ import json
 import os
 import sys
 
-import numpy as np
-from scipy.spatial import cKDTree
+# Keep an import failure for main, which reports it as a failed check
+try:
+    import numpy as np
+    from scipy.spatial import cKDTree
 
-from . import numerics as nx
-from . import scenes
-from . import ty_model as tm
-from .case import Plan, load_case
-from .memimage import Memory, pattern_beat
-from .reset_check import check_resets
+    from . import numerics as nx
+    from . import scenes
+    from . import ty_model as tm
+    from .case import Plan, load_case
+    from .memimage import Memory, pattern_beat
+    from .reset_check import check_resets
+    IMPORT_ERROR = None
+except ImportError as error:
+    IMPORT_ERROR = error
 
 TARGETS = {
     "cycles_per_query": (16.0, "max"),
@@ -30,6 +35,7 @@ class Checker:
         self.dir = directory
         self.case_path = case_path
         self.failed = False
+        self.failures = 0
         self.marks = {}
         self.stats = {}
         self.results = {}
@@ -38,9 +44,13 @@ class Checker:
         self.perf_printed = set()
 
     def line(self, ok, name, detail=""):
+        # The test runner reads the name up to the first ': ' and lists names split by ';'
+        if ": " in name or ";" in name:
+            raise ValueError(f"check name '{name}' holds ': ' or ';'")
         print(f"{'PASS' if ok else 'FAIL'} {name}{': ' + detail if detail else ''}", flush=True)
         if not ok:
             self.failed = True
+            self.failures += 1
 
     def context(self):
         return f"case {self.case_path} seed {self.plan.seed}"
@@ -50,6 +60,7 @@ class Checker:
         print(f"TARGET {name} {value:.4f} {limit} {'PASS' if ok else 'MISS'}", flush=True)
         if not ok:
             self.failed = True
+            self.failures += 1
 
     # Inputs from the run
 
@@ -648,22 +659,33 @@ def main(argv=None):
     parser.add_argument("case")
     parser.add_argument("--dir", required=True)
     args = parser.parse_args(argv)
+    if IMPORT_ERROR is not None:
+        print(f"FAIL checker: cannot import {IMPORT_ERROR.name}: {IMPORT_ERROR}")
+        print("CHECK FAIL 1 errors")
+        return 1
+
+    # Count every failed check, and a checker that stops early as one more
+    checker = None
+    failures = 0
     try:
         with open(os.path.join(args.dir, "gen.json")) as source:
             generated = json.load(source)
         case = load_case(args.case)
         if generated["digest"] != case["_digest"]:
             print(f"FAIL inputs: {args.case} changed since the case was generated")
-            print("CHECK FAIL")
-            return 1
-        print(f"check_case: {args.case} seed {generated['seed']} in {args.dir}", flush=True)
-        plan = Plan(case, generated["seed"])
-        ok = Checker(plan, args.dir, args.case).run()
+            failures += 1
+        else:
+            print(f"check_case: {args.case} seed {generated['seed']} in {args.dir}", flush=True)
+            plan = Plan(case, generated["seed"])
+            checker = Checker(plan, args.dir, args.case)
+            checker.run()
     except Exception as error:
         print(f"FAIL checker: {type(error).__name__}: {error}")
-        ok = False
-    print("CHECK PASS" if ok else "CHECK FAIL")
-    return 0 if ok else 1
+        failures += 1
+    if checker is not None:
+        failures += max(checker.failures, int(checker.failed))
+    print(f"CHECK FAIL {failures} errors" if failures else "CHECK PASS")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -33,7 +33,7 @@ class ResetPoint:
         self.label = f"reset on {point['when']} in {self.job.kind} {self.job.name}"
 
     def fail(self, what, detail):
-        self.checker.line(False, f"{self.label}: {what}", f"{detail}; {self.checker.context()}")
+        self.checker.line(False, f"{self.label}, {what}", f"{detail}; {self.checker.context()}")
 
     def region_of(self, address):
         plan = self.plan
@@ -87,7 +87,7 @@ class ResetPoint:
                 continue
             if data != expect.beats.get(beat, ZERO):
                 outside.append(f"0x{beat:010x} ({self.region_of(beat)})")
-        self.checker.line(not outside, f"{self.label}: memory outside the job's outputs",
+        self.checker.line(not outside, f"{self.label}, memory outside the job's outputs",
                           f"{len(set(expect.beats) | set(got.beats))} beats against the initial "
                           f"image and the completed builds"
                           + ("" if not outside else f"; {len(outside)} differ, first "
@@ -95,7 +95,7 @@ class ResetPoint:
 
         old = initial.beats.get(cut_status, ZERO)
         now = got.beats.get(cut_status, ZERO)
-        self.checker.line(now == old, f"{self.label}: status of the interrupted descriptor",
+        self.checker.line(now == old, f"{self.label}, status of the interrupted descriptor",
                           f"ring slot {self.point['index']} keeps its old status words"
                           + ("" if now == old else
                              f"; old {hex_words(old)} now {hex_words(now)}; "
@@ -126,7 +126,7 @@ class ResetPoint:
         tail = got.read(low + 4 * count, job.slots_region.end - low - 4 * count)
         if tail != initial.read(low + 4 * count, job.slots_region.end - low - 4 * count):
             bad.append("write past the slot map")
-        self.checker.line(not bad, f"{self.label}: slot map",
+        self.checker.line(not bad, f"{self.label}, slot map",
                           f"{int(slots.sum())} slots, {int((ranks & ~slots).sum())} ranks, "
                           f"{int(kept.sum())} old of {count}"
                           + ("" if not bad else f"; {len(wrong)} wrong, first {bad[0]}; "
@@ -147,7 +147,7 @@ class ResetPoint:
                 written += 1
             else:
                 bad.append(f"slot {slot} at 0x{address:010x}")
-        self.checker.line(not bad, f"{self.label}: coordinate records",
+        self.checker.line(not bad, f"{self.label}, coordinate records",
                           f"{written} written of {int((model.slot_point >= 0).sum())}"
                           + ("" if not bad else f"; {len(bad)} neither old nor final, first "
                              f"{bad[0]}; {self.checker.context()}"))
@@ -192,7 +192,7 @@ class ResetPoint:
                 partial += 1
         if self.point["when"] == "status_write" and complete != job.count:
             bad.append(f"{job.count - complete} records not complete at the status write")
-        self.checker.line(not bad, f"{self.label}: records",
+        self.checker.line(not bad, f"{self.label}, records",
                           f"{complete} complete, {partial} partly written, {untouched} untouched "
                           f"of {job.count}"
                           + ("" if not bad else f"; {len(bad)} wrong, first {bad[0]}; "
