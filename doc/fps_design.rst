@@ -142,6 +142,12 @@ Memories
      - 32 x 128 bits
      - Flops (``ty_fifo``), 4,096 bits
 
+Every memory reads with one cycle of latency, and its wrapper holds the word
+of the last read until the next read (Tychy-PTA design, section Memories).
+The lanes take the upper half of a store row a cycle after its read, and the
+finish pass waits with its read data, so both rely on this hold, which the
+wrapper and not the macro provides.
+
 Entry i of the store sits in bank i mod 32, row i / 64, and in the upper half
 of the row when bit 5 of i is set. A store entry holds either the sampling
 entry (``fps_entry_t``: point, 34-bit distance, taken flag) or during the

@@ -226,7 +226,7 @@ module ty_fps_lanes
   assign o_rd_row = rd_row;
 
   // Present the lower half of a row in the cycle after its read and the upper half in the next,
-  // while the banks still hold the read data
+  // while the bank wrappers still hold the read data
   assign in_valid = lower_r || upper_r;
   assign in_group = upper_r ? {upper_row_r, 1'b1} : {lower_row_r, 1'b0};
   assign in_last  = upper_r && (upper_row_r == last_row_r);
