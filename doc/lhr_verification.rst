@@ -191,7 +191,9 @@ sigma over the square root of the photon count, which is 0.14 bin at sigma 2
 and 200 photons, so no estimator puts 99 % of ranges within 1/4 bin there.
 The specification's detection target holds only where the photons grow with
 the square of the pulse width, and the scenes draw them so. The test stays in
-the suite as an expected failure.
+the suite as a known failure. It passes only when the 1/4 bin figure alone
+misses and every other figure of the scene meets its target, and it fails
+once that figure is met, so that its listing is then cleared.
 
 Top-level testbench
 -------------------

@@ -521,13 +521,24 @@ class DetectionTests(Group):
                     self.assertGreater(result["targets"], 50)
                     self.assertTrue(result["meets"])
 
-    @unittest.expectedFailure
     def test_target_at_200_photons_and_sigma_2(self):
         # The spread of any range estimate is at least sigma over the root of the photon count,
         # 0.14 bin here, so no more than about 92 % of ranges can fall within 1/4 bin
         say("known issue: the 1/4 bin figure at sigma 2 and 200 photons")
-        result, _ = self.measure("ground", 2.0, 40, ambient=2.0, photons=(220, 220))
-        self.assertTrue(result["meets"])
+        result, mismatches = self.measure("ground", 2.0, 40, ambient=2.0, photons=(220, 220))
+
+        # Hold every other figure of the scene to its target
+        self.assertEqual(mismatches, [])
+        self.assertGreater(result["targets"], 50)
+        self.assertFalse(result["missing_columns"])
+        self.assertGreaterEqual(result["detection_rate"], detect.DETECTION_TARGET)
+        self.assertLessEqual(result["false_share"], detect.FALSE_TARGET)
+
+        # Accept a miss of the named figure alone. Its pass fails, so that the listing goes.
+        self.assertLess(result["within_share"], detect.PRECISION_TARGET,
+                        "the listed miss of range within 1/4 bin passed, so clear its listing")
+        say(f"KNOWN-FAIL range within 1/4 bin: {result['within_share']:.4f}, "
+            f"target {detect.PRECISION_TARGET}")
 
 
 if __name__ == "__main__":
