@@ -563,32 +563,32 @@ parity of ``K and M_t,i``, the XOR of the key bits that the mask selects.
      - M_0,i (table 0)
      - M_1,i (table 1)
    * - 0
-     - 0xF8A0_3151_9DA4
-     - 0x143F_A50C_76A9
+     - 0x1BB5_11F5_FC5A
+     - 0x8CA7_FEB1_97EA
    * - 1
-     - 0x7569_5D6F_EA0E
-     - 0x2405_5F7A_77AA
+     - 0x7E7E_9DD8_731D
+     - 0x0972_FD09_B340
    * - 2
-     - 0x6DD2_F068_6763
-     - 0x270E_F395_423C
+     - 0x285B_1741_7D4E
+     - 0x7A48_A839_804F
    * - 3
-     - 0x7647_8B0F_BDD7
-     - 0x68C3_4301_D573
+     - 0x336A_3315_D12F
+     - 0xF33B_9F19_5B97
    * - 4
-     - 0xFA48_763F_A999
-     - 0x5F8E_AB12_76BB
+     - 0xECC8_5D53_E7D6
+     - 0x6C98_DC01_8616
    * - 5
-     - 0xB717_8F29_05F7
-     - 0xCFCE_D436_E47C
+     - 0x8CAE_41A0_F9B3
+     - 0xB565_A9FE_5144
    * - 6
-     - 0x7BDC_C721_3585
-     - 0x734C_71B4_1CB6
+     - 0x7001_26D4_3C85
+     - 0xE2F3_66EF_86A3
    * - 7
-     - 0x67E5_E8E5_719B
-     - 0x1E78_A827_4103
+     - 0x8929_22C2_1505
+     - 0x2A25_213C_786D
    * - 8
-     - 0x88E5_A32F_DB9D
-     - 0x73ED_12DD_F7F6
+     - 0xDE68_BD11_914C
+     - 0xA995_EBF2_416F
 
 The voxel's bucket in choice table t is row ``row_t`` of that table in its
 bank, and its bucket number is ``(bank x 2 + t) x 512 + row_t``. The table
@@ -606,23 +606,23 @@ below gives a few voxels worked through the rule.
    * - (1, 0, 0)
      - 0x0000_0000_0001
      - 1
-     - 1,532 (row 508)
-     - 1,689 (row 153)
+     - 1,258 (row 234)
+     - 1,996 (row 460)
    * - (1, 2, 3)
      - 0x0003_0002_0001
      - 2
-     - 2,400 (row 352)
-     - 2,845 (row 285)
+     - 2,193 (row 145)
+     - 2,830 (row 270)
    * - (-1, 30, -7)
      - 0xFFF9_001E_FFFF
      - 2
-     - 2,240 (row 192)
-     - 2,677 (row 117)
+     - 2,162 (row 114)
+     - 3,061 (row 501)
    * - (-32768, 32767, 5)
      - 0x0005_7FFF_8000
      - 0
-     - 355 (row 355)
-     - 883 (row 371)
+     - 7 (row 7)
+     - 591 (row 79)
 
 A voxel already present in either bucket or in the stash has its count
 incremented. A new voxel goes to the bucket with fewer entries, table 0 on a
