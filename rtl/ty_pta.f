@@ -17,6 +17,7 @@ rtl/axi/ty_axi_rd.sv
 rtl/axi/ty_axi_wr.sv
 rtl/build/ty_build_coalesce.sv
 rtl/build/ty_build.sv
+rtl/hash/ty_hash_rows_pkg.sv
 rtl/hash/ty_hash_pkg.sv
 rtl/hash/ty_hash_stash.sv
 rtl/hash/ty_hash_insert.sv

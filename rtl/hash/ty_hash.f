@@ -1,3 +1,4 @@
+rtl/hash/ty_hash_rows_pkg.sv
 rtl/hash/ty_hash_pkg.sv
 rtl/hash/ty_hash_stash.sv
 rtl/hash/ty_hash_insert.sv

@@ -48,8 +48,19 @@ module ty_hash_insert
   localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = 3;
+  localparam int unsigned PORTS = 2 * HASH_TABLES;
 
   typedef logic [RAMS-1:0] ram_mask_t;
+  typedef logic [$clog2(PORTS)-1:0] port_t;
+
+  // Drain port of a bucket: its table and row bit 0
+  function automatic port_t port_of(bucket_idx_t bucket);
+    return {table_of(bucket), bucket[0]};
+  endfunction
+
+  function automatic port_t port_of_ram(ram_idx_t ram);
+    return {table_of_ram(ram), ram[0]};
+  endfunction
 
   function automatic ram_mask_t reads_of(bucket_idx_t [HASH_TABLES-1:0] buckets);
     ram_mask_t mask;
@@ -93,13 +104,13 @@ module ty_hash_insert
   bucket_t                                       c_data_r;
 
   // Write buffer and the writes chosen from it last cycle
-  logic        [ WBUF_DEPTH-1:0]                 wb_valid_r;
-  bucket_idx_t [ WBUF_DEPTH-1:0]                 wb_bucket_r;
-  bucket_t     [ WBUF_DEPTH-1:0]                 wb_data_r;
-  logic        [HASH_TABLES-1:0]                 dr_valid_r;
-  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] dr_pick_r;
-  bucket_idx_t [HASH_TABLES-1:0]                 dr_bucket_r;
-  bucket_t     [HASH_TABLES-1:0]                 dr_data;
+  logic        [WBUF_DEPTH-1:0]                 wb_valid_r;
+  bucket_idx_t [WBUF_DEPTH-1:0]                 wb_bucket_r;
+  bucket_t     [WBUF_DEPTH-1:0]                 wb_data_r;
+  logic        [     PORTS-1:0]                 dr_valid_r;
+  logic        [     PORTS-1:0][WBUF_DEPTH-1:0] dr_pick_r;
+  bucket_idx_t [     PORTS-1:0]                 dr_bucket_r;
+  bucket_t     [     PORTS-1:0]                 dr_data;
 
   logic                                          ready_r;
   logic                                          full_r;
@@ -177,7 +188,11 @@ module ty_hash_insert
   always_comb begin
     for (int t = 0; t < HASH_TABLES; t++) begin
       b1_merged[t] = b1_written_r[t] ? i_ram_rdata[ram_of(b1_bucket_r[t])] : '0;
-      if (dr_valid_r[t] && dr_bucket_r[t] == b1_bucket_r[t]) b1_merged[t] = dr_data[t];
+      for (int h = 0; h < 2; h++) begin
+        if (dr_valid_r[2*t+h] && dr_bucket_r[2*t+h] == b1_bucket_r[t]) begin
+          b1_merged[t] = dr_data[2*t+h];
+        end
+      end
       for (int i = 0; i < WBUF_DEPTH; i++) begin
         if (wb_valid_r[i] && wb_bucket_r[i] == b1_bucket_r[t]) b1_merged[t] = wb_data_r[i];
       end
@@ -368,30 +383,31 @@ module ty_hash_insert
       .o_count(rsp_count)
   );
 
-  // Drain: one entry a cycle for each choice table, whose memories never meet. The entry is
-  // chosen now and written next cycle straight from the buffer, so an entry whose memory
-  // stage Q will read next cycle waits. A read in this cycle misses the write, so B1 merges
-  // the written entry as well.
-  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] eligible;
-  logic        [HASH_TABLES-1:0][WBUF_DEPTH-1:0] pick;
-  logic        [HASH_TABLES-1:0]                 pick_valid;
-  bucket_idx_t [HASH_TABLES-1:0]                 pick_bucket;
-  logic        [ WBUF_DEPTH-1:0]                 drain;
+  // Drain: one entry a cycle for each port, a choice table and row bit 0, whose memories never
+  // meet. New keys go to table 0 on a tie, so table 0 takes nearly every write early in a build
+  // and needs two ports to keep up. The entry is chosen now and written next cycle straight
+  // from the buffer, so an entry whose memory stage Q will read next cycle waits. A read in
+  // this cycle misses the write, so B1 merges the written entry as well.
+  logic        [PORTS-1:0][WBUF_DEPTH-1:0] eligible;
+  logic        [PORTS-1:0][WBUF_DEPTH-1:0] pick;
+  logic        [PORTS-1:0]                 pick_valid;
+  bucket_idx_t [PORTS-1:0]                 pick_bucket;
+  logic        [WBUF_DEPTH-1:0]            drain;
 
   always_comb begin
     drain = '0;
-    for (int t = 0; t < HASH_TABLES; t++) begin
+    for (int p = 0; p < PORTS; p++) begin
       for (int i = 0; i < WBUF_DEPTH; i++) begin
-        eligible[t][i] = wb_valid_r[i] && (table_of(wb_bucket_r[i]) == t[0]) &&
+        eligible[p][i] = wb_valid_r[i] && (port_of(wb_bucket_r[i]) == port_t'(p)) &&
             !q_reads_r[ram_of(wb_bucket_r[i])];
       end
-      pick[t] = eligible[t] & (~eligible[t] + 1'b1);
-      pick_valid[t] = |eligible[t];
-      pick_bucket[t] = '0;
+      pick[p] = eligible[p] & (~eligible[p] + 1'b1);
+      pick_valid[p] = |eligible[p];
+      pick_bucket[p] = '0;
       for (int i = 0; i < WBUF_DEPTH; i++) begin
-        if (pick[t][i]) pick_bucket[t] |= wb_bucket_r[i];
+        if (pick[p][i]) pick_bucket[p] |= wb_bucket_r[i];
       end
-      drain |= pick[t];
+      drain |= pick[p];
     end
   end
 
@@ -404,10 +420,10 @@ module ty_hash_insert
   end
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < HASH_TABLES; t++) begin
-      if (pick_valid[t]) begin
-        dr_pick_r[t]   <= pick[t];
-        dr_bucket_r[t] <= pick_bucket[t];
+    for (int p = 0; p < PORTS; p++) begin
+      if (pick_valid[p]) begin
+        dr_pick_r[p]   <= pick[p];
+        dr_bucket_r[p] <= pick_bucket[p];
       end
     end
   end
@@ -415,10 +431,10 @@ module ty_hash_insert
   // Data of the entries being written, zero when idle because the memory ports are OR-ed.
   // A slot freed last cycle is refilled at the earliest at the end of this one.
   always_comb begin
-    for (int t = 0; t < HASH_TABLES; t++) begin
-      dr_data[t] = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      dr_data[p] = '0;
       for (int i = 0; i < WBUF_DEPTH; i++) begin
-        if (dr_valid_r[t] && dr_pick_r[t][i]) dr_data[t] |= wb_data_r[i];
+        if (dr_valid_r[p] && dr_pick_r[p][i]) dr_data[p] |= wb_data_r[i];
       end
     end
   end
@@ -435,12 +451,12 @@ module ty_hash_insert
         o_ram_addr[ram_of(a_bucket_r[t])] = addr_of(a_bucket_r[t]);
       end
     end
-    for (int r = 0; r < RAMS; r++) o_ram_wdata[r] = dr_data[table_of_ram(ram_idx_t'(r))];
-    for (int t = 0; t < HASH_TABLES; t++) begin
-      if (dr_valid_r[t]) begin
-        o_ram_en[ram_of(dr_bucket_r[t])]   = 1'b1;
-        o_ram_we[ram_of(dr_bucket_r[t])]   = 1'b1;
-        o_ram_addr[ram_of(dr_bucket_r[t])] = addr_of(dr_bucket_r[t]);
+    for (int r = 0; r < RAMS; r++) o_ram_wdata[r] = dr_data[port_of_ram(ram_idx_t'(r))];
+    for (int p = 0; p < PORTS; p++) begin
+      if (dr_valid_r[p]) begin
+        o_ram_en[ram_of(dr_bucket_r[p])]   = 1'b1;
+        o_ram_we[ram_of(dr_bucket_r[p])]   = 1'b1;
+        o_ram_addr[ram_of(dr_bucket_r[p])] = addr_of(dr_bucket_r[p]);
       end
     end
   end
@@ -547,13 +563,13 @@ module ty_hash_insert
   )]);
 
   // A write names the entry chosen for it
-  for (genvar t = 0; t < HASH_TABLES; t++) begin : g_drain_assert
+  for (genvar p = 0; p < PORTS; p++) begin : g_drain_assert
     a_drain_entry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) dr_valid_r[t] |-> $onehot(
-        dr_pick_r[t]
-    ) && table_of(
-        dr_bucket_r[t]
-    ) == t[0]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) dr_valid_r[p] |-> $onehot(
+        dr_pick_r[p]
+    ) && port_of(
+        dr_bucket_r[p]
+    ) == port_t'(p));
   end
 
   // Ways fill in order

@@ -2,6 +2,7 @@
 
 package ty_hash_pkg;
   import ty_pta_pkg::*;
+  import ty_hash_rows_pkg::*;
 
   // Storage shape
   localparam int unsigned BANK_W = $clog2(HASH_BANKS);
@@ -15,13 +16,13 @@ package ty_hash_pkg;
   localparam int unsigned STASH_W = $clog2(HASH_STASH);
   localparam int unsigned STASH_CNT_W = $clog2(HASH_STASH + 1);
 
-  // Page arithmetic
-  localparam int unsigned CHAIN_W = COUNT_W - PAGE_POS_W;
+  // Page arithmetic: one voxel of 65,535 points needs 8,192 pages
+  localparam int unsigned CHAIN_W = COUNT_W - PAGE_POS_W + 1;
   localparam int unsigned TOTAL_W = PAGE_W + 1;
 
-  // Expansion schedule: one lane a bank class, twelve issue cycles a group
+  // Expansion schedule: one lane a bank class, seven issue cycles a group
   localparam int unsigned LANES = HASH_BANKS;
-  localparam int unsigned ISSUE_CYCLES = 12;
+  localparam int unsigned ISSUE_CYCLES = 7;
   localparam int unsigned ISSUE_W = $clog2(ISSUE_CYCLES);
 
   typedef logic [HASH_ROW_W-1:0] row_t;
@@ -51,26 +52,17 @@ package ty_hash_pkg;
     logic   group_last;
   } pending_query_t;
 
-  function automatic row_t rotl9(row_t value, int unsigned amount);
-    return (value << amount) | (value >> (HASH_ROW_W - amount));
-  endfunction
-
   // Each helper below reads only part of its argument
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_t bank_of(voxel_key_t key);
-    return {key.y[0], key.x[0]};
+    return key.x[BANK_W-1:0] + key.y[BANK_W-1:0] + key.z[BANK_W-1:0];
   endfunction
 
-  // Row hash of choice table 0 or 1
+  // Row of choice table 0 or 1: each bit the parity of the key under its mask
   function automatic row_t row_of(voxel_key_t key, logic choice);
-    row_t u;
-    row_t v;
-    row_t w;
-    u = key.x[9:1] ^ row_t'(key.x[15:10]);
-    v = key.y[9:1] ^ row_t'(key.y[15:10]);
-    w = key.z[8:0] ^ row_t'(key.z[15:9]);
-    if (choice) return rotl9(u, 3) ^ v ^ rotl9(w, 7);
-    return u ^ rotl9(v, 5) ^ rotl9(w, 2);
+    row_t row;
+    for (int i = 0; i < HASH_ROW_W; i++) row[i] = ^(key & ROW_MASKS[choice][i]);
+    return row;
   endfunction
 
   function automatic bucket_idx_t bucket_of(voxel_key_t key, logic choice);
@@ -120,9 +112,9 @@ package ty_hash_pkg;
     endcase
   endfunction
 
-  // Bank class of an offset: bit 0 when x moves, bit 1 when y moves
+  // Bank class of an offset, (dx + dy + dz) mod 4, which is its bank less the center's
   function automatic logic [1:0] offset_class(int unsigned offset);
-    return {offset_delta(offset, 1) != 2'sd0, offset_delta(offset, 0) != 2'sd0};
+    return 2'(offset_delta(offset, 0) + offset_delta(offset, 1) + offset_delta(offset, 2));
   endfunction
 
   // Issue cycle of an offset: its rank among the offsets of its class

@@ -624,14 +624,63 @@ module tb_ty_hash;
   endtask
 
   // Keys that share one bank and both buckets
+  // Keys of one bucket pair: (x, y, 0) with y and z changed by a vector that both row maps
+  // send to zero, kept where the bank is unchanged
   function automatic void same_pair_keys(int x, int y, int n, output voxel_key_t keys[$]);
-    int unsigned w;
-    w = 9'h0a5;
+    logic       [17:0] pivot_rows [18];
+    logic       [31:0] pivot_combo[18];
+    bit                pivot_used [18];
+    logic       [31:0] kernel     [$];
+    voxel_key_t        base;
+
+    // Reduce the row images of the 32 y and z bits
+    foreach (pivot_used[b]) pivot_used[b] = 0;
+    for (int j = 0; j < 32; j++) begin
+      voxel_key_t unit;
+      logic [17:0] rows;
+      logic [31:0] combo;
+      bit placed;
+      unit = '0;
+      if (j < 16) unit.y[j] = 1'b1;
+      else unit.z[j-16] = 1'b1;
+      rows = {9'(key_row(unit, 1)), 9'(key_row(unit, 0))};
+      combo = 32'(1) << j;
+      placed = 0;
+      for (int b = 17; b >= 0 && !placed; b--) begin
+        if (rows[b]) begin
+          if (pivot_used[b]) begin
+            rows ^= pivot_rows[b];
+            combo ^= pivot_combo[b];
+          end else begin
+            pivot_used[b] = 1;
+            pivot_rows[b] = rows;
+            pivot_combo[b] = combo;
+            placed = 1;
+          end
+        end
+      end
+      if (!placed) kernel.push_back(combo);
+    end
+
+    // Walk the kernel's combinations
+    base = make_key(x, y, 0);
     keys.delete();
-    for (int h = 0; h < n; h++) begin
-      int z;
-      z = int'(coord_t'({7'(h), 9'(w ^ h)}));
-      keys.push_back(make_key(x, y, z));
+    for (int m = 0; m < (1 << kernel.size()) && keys.size() < n; m++) begin
+      logic [31:0] change;
+      voxel_key_t key;
+      change = '0;
+      foreach (kernel[i]) if (m[i]) change ^= kernel[i];
+      key = base;
+      key.y ^= change[15:0];
+      key.z ^= change[31:16];
+      if (key_bank(key) == key_bank(base)) keys.push_back(key);
+    end
+    if (keys.size() != n) $fatal(1, "same_pair_keys: found %0d of %0d keys", keys.size(), n);
+    foreach (keys[i]) begin
+      if (key_bucket(keys[i], 0) != key_bucket(base, 0) ||
+          key_bucket(keys[i], 1) != key_bucket(base, 1)) begin
+        $fatal(1, "same_pair_keys: key %0d left the bucket pair", i);
+      end
     end
   endfunction
 
@@ -778,13 +827,71 @@ module tb_ty_hash;
     $display("[%0d] random expansion: %0d queries, capped events %0d, errors %0d", cycle,
              query_list.size(), capped_events, errors);
 
-    // All points in one parity bank: a vertical line of voxels
+    // All points in one bank: a diagonal line of voxels in random order
     scene.delete();
-    for (int i = 0; i < 3000; i++) scene.push_back(make_key(5, 9, $urandom_range(1999) - 1000));
+    for (int i = 0; i < 3000; i++) begin
+      int step;
+      step = $urandom_range(1999) - 1000;
+      scene.push_back(make_key(5 + step, 9 - step, 0));
+    end
     build_and_check("single bank", scene, 0, 20000, 100, 100, elapsed);
     $display("[%0d] insert rate, single-bank stream: %0d inserts in %0d cycles, %.3f a cycle",
              cycle, scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
     check(elapsed == longint'(scene.size()), "single-bank stream: fewer than one insert a cycle");
+
+    // A vertical line of new voxels in order, every key to table 0 of an empty pair
+    scene.delete();
+    for (int z = 0; z < 1024; z++) scene.push_back(make_key(0, 0, z));
+    build_and_check("vertical line", scene, 0, 20000, 100, 100, elapsed);
+    $display("[%0d] insert rate, vertical line in order: %0d inserts in %0d cycles, %.3f a cycle",
+             cycle, scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
+    check(elapsed == longint'(scene.size()), "vertical line: fewer than one insert a cycle");
+
+    // Random distinct voxels over the whole grid
+    scene.delete();
+    for (int i = 0; i < 9000; i++) begin
+      scene.push_back(make_key($urandom_range(65535) - 32768, $urandom_range(65535) - 32768,
+                               $urandom_range(65535) - 32768));
+    end
+    distinct_voxels(scene, pair_keys);
+    scene = pair_keys;
+    build_and_check("random distinct", scene, 0, 20000, 100, 100, elapsed);
+    $display("[%0d] insert rate, random distinct voxels: %0d inserts in %0d cycles, %.3f a cycle",
+             cycle, scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
+    check(elapsed == longint'(scene.size()), "random distinct voxels: fewer than one insert a cycle");
+
+    // One bank in order: a diagonal line, measured only
+    scene.delete();
+    for (int i = 0; i < 2000; i++) scene.push_back(make_key(i, -i, 0));
+    build_and_check("diagonal in order", scene, 0, 20000, 100, 100, elapsed);
+    $display("[%0d] insert rate, diagonal line in order: %0d inserts in %0d cycles, %.3f a cycle",
+             cycle, scene.size(), elapsed, real'(scene.size()) / real'(elapsed));
+
+    // Voxels of 65,535 and 65,529 points need 8,192 pages each, in a way and in the stash
+    scene.delete();
+    repeat (65535) scene.push_back(make_key(-4, 17, 2));
+    $display("[%0d] build one voxel of 65,535 points", cycle);
+    start_build(0, 1);
+    count_pass(scene, 100, 100, 0, filled, elapsed);
+    check(!filled, "large voxel: model table full");
+    run_walk();
+    check(walk_pages == (PAGE_W + 1)'(8192), $sformatf("large voxel: %0d pages", walk_pages));
+    check(walk_overflow, "large voxel: a pool of one page did not overflow");
+    cfg.pool_pages <= PAGE_W'(8192);
+    tick(1);
+    run_walk();
+    check(!walk_overflow, "large voxel: a pool of 8,192 pages overflowed");
+    same_pair_keys(11, -5, 9, pair_keys);
+    scene.delete();
+    for (int i = 0; i < 8; i++) scene.push_back(pair_keys[i]);
+    repeat (65529) scene.push_back(pair_keys[8]);
+    $display("[%0d] build a stash voxel of 65,529 points", cycle);
+    start_build(0, 8199);
+    count_pass(scene, 100, 100, 0, filled, elapsed);
+    check(model.stash_used == 1, "large stash voxel: the voxel is not in the stash");
+    run_walk();
+    check(walk_pages == (PAGE_W + 1)'(8200), $sformatf("large stash voxel: %0d pages", walk_pages));
+    check(walk_overflow, "large stash voxel: a pool one page short did not overflow");
 
     // Grid edges and capped groups
     scene.delete();

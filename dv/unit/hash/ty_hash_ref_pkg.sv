@@ -28,30 +28,53 @@ package ty_hash_ref_pkg;
     ref_page_t   pages[$];
   } ref_group_t;
 
-  function automatic int unsigned rot9(int unsigned value, int unsigned amount);
-    return ((value << amount) | (value >> (9 - amount))) & 32'h1ff;
-  endfunction
+  // Row masks of the interface specification, bit i of table t in ROW_MASK[t][i]
+  localparam longint unsigned ROW_MASK[2][9] = '{
+      '{
+          64'h1BB5_11F5_FC5A,
+          64'h7E7E_9DD8_731D,
+          64'h285B_1741_7D4E,
+          64'h336A_3315_D12F,
+          64'hECC8_5D53_E7D6,
+          64'h8CAE_41A0_F9B3,
+          64'h7001_26D4_3C85,
+          64'h8929_22C2_1505,
+          64'hDE68_BD11_914C
+      },
+      '{
+          64'h8CA7_FEB1_97EA,
+          64'h0972_FD09_B340,
+          64'h7A48_A839_804F,
+          64'hF33B_9F19_5B97,
+          64'h6C98_DC01_8616,
+          64'hB565_A9FE_5144,
+          64'hE2F3_66EF_86A3,
+          64'h2A25_213C_786D,
+          64'hA995_EBF2_416F
+      }
+  };
 
   // Placement as the specification states it
   function automatic int unsigned key_bank(voxel_key_t key);
-    return int'(key.x[0]) + 2 * int'(key.y[0]);
+    int sum;
+    sum = int'(key.x) + int'(key.y) + int'(key.z);
+    return ((sum % 4) + 4) % 4;
   endfunction
 
   function automatic int unsigned key_row(voxel_key_t key, int unsigned choice);
-    int unsigned vx;
-    int unsigned vy;
-    int unsigned vz;
-    int unsigned u;
-    int unsigned v;
-    int unsigned w;
-    vx = 32'(key.x) & 32'hffff;
-    vy = 32'(key.y) & 32'hffff;
-    vz = 32'(key.z) & 32'hffff;
-    u  = ((vx >> 1) & 32'h1ff) ^ ((vx >> 10) & 32'h3f);
-    v  = ((vy >> 1) & 32'h1ff) ^ ((vy >> 10) & 32'h3f);
-    w  = (vz & 32'h1ff) ^ ((vz >> 9) & 32'h7f);
-    if (choice == 0) return u ^ rot9(v, 5) ^ rot9(w, 2);
-    return rot9(u, 3) ^ v ^ rot9(w, 7);
+    longint unsigned packed_key;
+    int unsigned row;
+    packed_key = (longint'(key.z) & 64'hffff) << 32 | (longint'(key.y) & 64'hffff) << 16 |
+        (longint'(key.x) & 64'hffff);
+    row = 0;
+    for (int i = 0; i < 9; i++) begin
+      longint unsigned selected;
+      int ones;
+      selected = packed_key & ROW_MASK[choice][i];
+      ones = $countones(selected);
+      row += (ones % 2) << i;
+    end
+    return row;
   endfunction
 
   function automatic int unsigned key_bucket(voxel_key_t key, int unsigned choice);
