@@ -189,11 +189,53 @@ return. A column with no records delivered fails the score.
 The last row is a known issue. The spread of any range estimate is at least
 sigma over the square root of the photon count, which is 0.14 bin at sigma 2
 and 200 photons, so no estimator puts 99 % of ranges within 1/4 bin there.
-The specification's detection target holds only where the photons grow with
-the square of the pulse width, and the scenes draw them so. The test stays in
-the suite as a known failure. It passes only when the 1/4 bin figure alone
-misses and every other figure of the scene meets its target, and it fails
-once that figure is met, so that its listing is then cleared.
+The test stays in the suite as a known failure. It passes only when the 1/4
+bin figure alone misses and every other figure of the scene meets its target,
+and it fails once that figure is met, so that its listing is then cleared.
+
+``python3 -m dv.lhr.model.photon_sweep`` finds the signal photons a return
+with which the target is met. For each sigma it renders the ground, boxes and
+walls scenes at 8 seeds of 12 columns, with ambient 2 photons a bin and every
+surface giving a beam a mean of 200, 250, 300, 400, 500, 600, 700, 800,
+1,000, 1,200, 1,400, 2,000, 2,800 or 4,000 photons, up to the count that
+keeps the mean peak bin under 900. It scores each scene over its seeds (311
+to 956 targets), counting only returns that take a whole beam (at least 0.8
+of the count), because the parts of a split beam carry fewer photons. The
+table gives the smallest count from which all three scenes meet the target at
+every larger count. Every target was detected, and at most 1 of 1,536
+channels had a false return. The run takes 13 minutes with two jobs on a
+shared machine and is not part of CI.
+
+.. list-table:: Signal photons a return with which the model meets the detection target (ambient 2 photons a bin)
+   :header-rows: 1
+   :widths: 12 22 33 33
+
+   * - Sigma
+     - Photons a return
+     - Within 1/4 bin, worst scene
+     - One count lower, worst scene
+   * - 0.5
+     - 200
+     - 100 %
+     - 200 is the fewest a target has
+   * - 1
+     - 200
+     - 99.0 %
+     - 200 is the fewest a target has
+   * - 1.5
+     - 600
+     - 99.5 %
+     - 98.8 % at 500
+   * - 2
+     - 700
+     - 99.2 %
+     - 97.3 % at 600
+
+Near these counts the share within 1/4 bin is barely above 99 %, so a run of
+a few dozen ranges can miss the target by chance. The scenes of the tests
+draw a mean of at least max(600, 850 sigma^2) photons a beam, so even the
+weaker part of a split beam, with 40 % of them, is inside these figures at
+every sigma measured.
 
 Top-level testbench
 -------------------
