@@ -296,7 +296,7 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,240 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
-| Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins | make test (scene_*) |
+| Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
 | Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1865f3 | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit d40b8f9 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit d40b8f9 | make mutants |
@@ -307,12 +307,14 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1dd5d4f | make gate-reset-lhr |
 ## Known issues
 
-- The detection target cannot be met for pulses of sigma 2 bins with only
-  200 signal photons. Any range estimate then spreads by at least sigma over
-  the square root of the photon count, 0.14 bin, and the model alone puts
-  86.8 % of ranges within 1/4 bin. The scene tests draw at least 600 photons
-  a full beam, more for wider pulses, and the corner stays in the model's
-  self-tests as an expected failure.
+- The detection target is not met with 200 signal photons a return for
+  pulses wider than sigma 1 bin. The model puts 93 to 94 % of ranges within
+  1/4 bin at sigma 1.5 and 83 to 85 % at sigma 2, and meets the target only
+  from 600 and 700 photons (`python3 -m dv.lhr.model.photon_sweep`). Any
+  range estimate spreads by at least sigma over the square root of the photon
+  count, 0.14 bin at sigma 2 and 200 photons. The scene tests draw at least
+  600 photons a full beam, more for wider pulses, and the corner of sigma 2
+  and 200 photons stays in the model's self-tests as a known failure.
 - The ring writer's publication bound is not proved: its PDR run did not end
   in 400 s and a BMC stopped deciding at depth 163. It is checked only by
   the bound assertion of the top-level tests (256 cycles). The ranging order
