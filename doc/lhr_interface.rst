@@ -451,7 +451,7 @@ Word 0 holds bytes 0 to 7 of the record and word 1 bytes 8 to 15, each
 little-endian.
 
 Column record
-~~~~~~~~~~~~
+~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
