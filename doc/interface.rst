@@ -638,6 +638,11 @@ The count pass reads every point in order and inserts its voxel. The count
 before the increment is the point's rank in its voxel, and the engine writes
 it as the slot map word of the point (32 bits at slot map address + 4i).
 
+When a new voxel finds no room, the job ends with TABLE_FULL. That point and
+every later one get no slot map word from the count pass and raise no
+further error, and the slot words of earlier points may have been written,
+as for any error.
+
 The allocation walk then visits buckets in the order of their number
 ``(bank x 2 + table) x 512 + row``, the ways of each in order, and then the
 stash entries in order. Each voxel with count n gets a base page equal to the
@@ -645,8 +650,9 @@ running total of ``ceil(n / 8)`` over the voxels before it. When the total
 exceeds the page pool P, the job ends with POOL_FULL. A voxel is counted in
 full whatever its size, so a voxel of 65,535 points needs 8,192 pages.
 
-The placement pass starts after every slot map write of the count pass has
-its write response. It reads every point and its rank again, looks up its
+The walk starts after every slot map write of the count pass has its write
+response, and the placement pass starts when the walk has ended without
+POOL_FULL. The placement pass reads every point and its rank again, looks up its
 voxel, and writes its final slot map word ``slot = 8 base + rank`` and its
 coordinate record. Point i then sits in page ``slot / 8`` at position
 ``slot mod 8``.
