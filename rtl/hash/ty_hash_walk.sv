@@ -214,6 +214,10 @@ module ty_hash_walk
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_done |=> !o_walk_done);
+
+  // The insert pipeline and its write buffer stay empty while buckets are read
+  a_insert_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) issue |-> i_idle);
 `endif
 
 endmodule

@@ -749,6 +749,22 @@ module tb_ty_hash;
     foreach (pair_keys[i]) scene.push_back(pair_keys[i]);
     for (int i = 0; i < 24; i++) scene.push_back(pair_keys[$urandom_range(23)]);
     build_and_check("bucket pair and stash", scene, 0, 1000, 100, 100, elapsed);
+
+    // New stash keys twice each, back to back, after their bucket pair fills
+    same_pair_keys(-6, 21, 10, pair_keys);
+    scene.delete();
+    for (int i = 0; i < 8; i++) scene.push_back(pair_keys[i]);
+    for (int i = 8; i < 10; i++) repeat (2) scene.push_back(pair_keys[i]);
+    build_and_check("stash pairs", scene, 0, 1000, 100, 100, elapsed);
+
+    // Each voxel twice, back to back, so an update meets its entry's drain
+    scene.delete();
+    for (int i = 0; i < 600; i++) begin
+      voxel_key_t key;
+      key = make_key($urandom_range(400) - 200, $urandom_range(400) - 200, $urandom_range(20));
+      repeat (2) scene.push_back(key);
+    end
+    build_and_check("voxel pairs", scene, 0, 2000, 100, 100, elapsed);
     query_list.delete();
     foreach (pair_keys[i]) begin
       query_list.push_back(make_query(i, pair_keys[i].x, pair_keys[i].y, pair_keys[i].z));
