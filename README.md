@@ -155,7 +155,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Selector, back-to-back 14-block queries | 16 cycles | 14.00 | make test (unit topk) |
-| Hash inserts a cycle, random and single-bank streams | 1 | 1.000 and 1.000 | make test (unit hash) |
+| Hash inserts a cycle: random, one-bank, vertical line in order and 9,000 random distinct voxels | 1 | 1.000 on each | make test (unit hash) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1865f3 | make coverage |
@@ -193,8 +193,21 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
   does not. The accuracy tests are listed known failures. The target tests
   print the same measure and reach up to 33,390 ulp on a near-zero output
   (target_mac_cluster).
-- With random keys the model places about 11,450 voxels (70 % of the
-  entries) before a build ends with TABLE_FULL.
+- Walls, ground planes, box shells, solid cubes, lines and random keys of
+  up to 9,128 voxels build at any position tried. Grown past the table, these
+  shapes end with TABLE_FULL at 11,353 to 15,393 voxels and random keys at
+  about 11,600 (71 % of the entries) (`python3 rtl/hash/gen_ty_hash_rows.py
+  --table`, which replays the placement rule). Voxels whose coordinate sums
+  are all even use two of the four banks and end at 5,800 to 8,200, for
+  example a frame of even coordinates at E = 0. Voxels that share one value
+  of (vx + vy + vz) mod 4, such as a line along (1, -1, 0), use one bank and
+  end at 3,200 to 4,100.
+- The count pass of 9,000 random distinct voxels at E = 0 takes 9,304
+  cycles at the top level, more than N plus 64 cycles of latency, although
+  the hash unit takes one insert a cycle on the same kind of stream (unit
+  hash). In 280 cycles of that pass the slot map coalescer's beat FIFO is
+  full, the build unit stops taking responses and the hash unit's response
+  FIFO refuses requests.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
