@@ -89,3 +89,18 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $channel
+
+# List the paths from the reset and from the data inputs straight to an output, at the slow corner
+set slow_corner [lindex $::env(CORNERS) 0]
+set reset_port [get_ports i_rst_n]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
+set channel [open $::env(REPORTS_DIR)/6_through.txt w]
+puts $channel "start end slack_${slow_corner}_ps"
+foreach sources [list $reset_port $data_inputs] {
+  foreach path [find_timing_paths -path_delay max -corner $slow_corner -from $sources -to [all_outputs] \
+                  -group_path_count 100000 -endpoint_path_count 1] {
+    puts $channel [format "%s %s %.1f" [get_full_name [get_property $path startpoint]] \
+                     [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+  }
+}
+close $channel
