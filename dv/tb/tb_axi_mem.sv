@@ -43,6 +43,13 @@ module tb_axi_mem #(
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
+  // IDs of the bus events logged for the checker
+  localparam int unsigned STATUS_WRITE_ID = 0;
+  localparam int unsigned SLOT_WRITE_ID = 1;
+  localparam int unsigned RECORD_WRITE_ID = 3;
+  localparam int unsigned POINT_READ_ID = 1;
+  localparam int unsigned RANK_READ_ID = 2;
+
   typedef struct {
     int unsigned     id;
     longint unsigned beat_index;
@@ -103,6 +110,13 @@ module tb_axi_mem #(
   wr_burst_t aw_q[$];
   wr_beat_t  w_q[$];
   wr_resp_t  b_q[$];
+
+  // Bus event state
+  longint unsigned last_slot_write;
+  longint unsigned count_start;
+  bit              count_open;
+  bit              count_done;
+  bit              in_reset = 1'b1;
 
   // Registered channel outputs
   logic              awready_r;
@@ -218,6 +232,7 @@ module tb_axi_mem #(
           tb_pkg::mem_write(aw_q[0].beat_index + longint'(aw_q[0].beat), beat.data, beat.strb);
         end
         tb_pkg::wr_beats[aw_q[0].id]++;
+        if (aw_q[0].id == SLOT_WRITE_ID) last_slot_write = tb_pkg::cycle;
         if (aw_q[0].beat == aw_q[0].len) begin
           wr_resp_t resp;
           resp.id = aw_q[0].id;
@@ -232,6 +247,7 @@ module tb_axi_mem #(
 
       // Retire an accepted response, then offer the next one
       if (o_bvalid && i_bready) begin
+        tb_pkg::wr_resps[bid_r]++;
         b_q.delete(b_pos);
       end
       if (!o_bvalid || i_bready) begin
@@ -262,6 +278,42 @@ module tb_axi_mem #(
       awready_r <= !tb_rand_pkg::chance(wr_rng, aw_bp) && !(hold_left != 0 && tb_pkg::hold_aw);
       wready_r <= !tb_rand_pkg::chance(wr_rng, w_bp) && !(hold_left != 0 && tb_pkg::hold_w);
       if (hold_left != 0) hold_left--;
+    end
+  end
+
+  // Bus events for the checker
+  // BCOUNT gives the record write responses so far at each status AW and at
+  // each reset, so that the checker can count the responses of every job.
+  // COUNTPASS gives, for each build, the first point read, the last slot map
+  // write before the first rank read, and that rank read.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      if (!in_reset) begin
+        tb_pkg::log_line($sformatf("BCOUNT reset 0x0 %0d", tb_pkg::wr_resps[RECORD_WRITE_ID]));
+      end
+      in_reset = 1'b1;
+      count_open = 1'b0;
+      count_done = 1'b0;
+    end else begin
+      in_reset = 1'b0;
+      if (i_awvalid && o_awready && int'(i_awid) == STATUS_WRITE_ID) begin
+        tb_pkg::log_line($sformatf("BCOUNT status 0x%010h %0d", i_awaddr,
+                                   tb_pkg::wr_resps[RECORD_WRITE_ID]));
+        count_open = 1'b0;
+        count_done = 1'b0;
+      end
+      if (i_arvalid && o_arready && int'(i_arid) == POINT_READ_ID && !count_open
+          && !count_done) begin
+        count_open = 1'b1;
+        count_start = tb_pkg::cycle;
+        last_slot_write = tb_pkg::cycle;
+      end
+      if (i_arvalid && o_arready && int'(i_arid) == RANK_READ_ID && count_open) begin
+        tb_pkg::log_line($sformatf("COUNTPASS %0d %0d %0d", count_start, last_slot_write,
+                                   tb_pkg::cycle));
+        count_open = 1'b0;
+        count_done = 1'b1;
+      end
     end
   end
 

@@ -127,6 +127,7 @@ module tb_host #(
       "read_resp":  begin args = 2; addr_word = 1; resp_word = 2; end
       "poll":       begin args = 4; addr_word = 1; data_first = 2; data_last = 3; end
       "wait_irq":   args = 2;
+      "wait_records": args = 2;
       "idle":       args = 1;
       "mem_load":   begin args = 1; text_word = 1; end
       "mem_error":  begin args = 3; text_word = 3; end
@@ -378,6 +379,24 @@ module tb_host #(
             break;
           end
         end
+      end
+      "wait_records": begin
+        longint unsigned limit;
+        longint unsigned waited;
+        limit = num(words[2]);
+        waited = 0;
+        just_reset = 1'b0;
+        u_axil.leave_first_cycle();
+        while (i_watch_records < int'(num(words[1]))) begin
+          @(posedge i_clk);
+          waited++;
+          if (waited > limit) begin
+            tb_pkg::fail($sformatf("%s: fewer than %0d records open after %0d cycles", where,
+                                   num(words[1]), limit));
+            break;
+          end
+        end
+        tb_pkg::log_line($sformatf("RECORDS open %0d cycle %0d", i_watch_records, tb_pkg::cycle));
       end
       "idle": begin
         just_reset = 1'b0;

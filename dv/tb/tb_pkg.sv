@@ -41,6 +41,7 @@ package tb_pkg;
   longint unsigned rd_bursts[IDS];
   longint unsigned wr_beats[IDS];
   longint unsigned wr_bursts[IDS];
+  longint unsigned wr_resps[IDS];
   longint unsigned rd_errors;
   longint unsigned wr_errors;
   longint unsigned dropped_rd_bursts;
@@ -74,9 +75,10 @@ package tb_pkg;
       end
     end
     for (int id = 0; id < IDS; id++) begin
-      if (wr_bursts[id] != 0 || wr_beats[id] != 0) begin
+      if (wr_bursts[id] != 0 || wr_beats[id] != 0 || wr_resps[id] != 0) begin
         log_line($sformatf("RESULT wr_bursts_id%0d %0d", id, wr_bursts[id]));
         log_line($sformatf("RESULT wr_beats_id%0d %0d", id, wr_beats[id]));
+        log_line($sformatf("RESULT wr_resps_id%0d %0d", id, wr_resps[id]));
       end
     end
     log_line($sformatf("RESULT rd_bursts %0d", sum(rd_bursts)));
