@@ -86,6 +86,42 @@ def uniform(rng, points=3000, low=-32768, high=32767):
     return rng.integers(low, high + 1, size=(points, 3)).astype(np.int32)
 
 
+def grid(rng, edge=8, x=(0, 0), y=(0, 0), z=(0, 0), shell=False, offset=None):
+    """One point a voxel over a box of voxels, x outermost and z innermost."""
+    side = 1 << edge
+    inside = side // 2 if offset is None else int(offset)
+    out = []
+    for vx in range(x[0], x[1] + 1):
+        for vy in range(y[0], y[1] + 1):
+            for vz in range(z[0], z[1] + 1):
+                face = (vx in x) or (vy in y) or (vz in z)
+                if shell and not face:
+                    continue
+                out.append((vx * side + inside, vy * side + inside, vz * side + inside))
+    return np.array(out, dtype=np.int32).reshape(-1, 3)
+
+
+def random_voxels(rng, points=1000, edge=8, low=-128, high=127):
+    """One point in each of `points` distinct voxels drawn at random."""
+    side = 1 << edge
+    chosen = {}
+    while len(chosen) < points:
+        voxel = tuple(int(c) for c in rng.integers(low, high + 1, 3))
+        chosen.setdefault(voxel, len(chosen))
+    voxels = np.array(list(chosen), dtype=np.int64)
+    inside = rng.integers(0, side, size=voxels.shape)
+    return np.clip(voxels * side + inside, -32768, LIMIT).astype(np.int32)
+
+
+def lattice(rng, count=(45, 45), spacing=100, origin=(-2200, -2200), level=0, noise=20):
+    """Points on a square grid in x and y, z jittered around a level."""
+    xs = origin[0] + spacing * np.arange(count[0])
+    ys = origin[1] + spacing * np.arange(count[1])
+    xy = np.array([(px, py) for px in xs for py in ys], dtype=np.int64).reshape(-1, 2)
+    z = level + rng.integers(-noise, noise + 1, size=(len(xy), 1))
+    return _clip(np.concatenate([xy, z], axis=1))
+
+
 def limits(rng, points=64):
     """Largest and smallest coordinates with their neighbors."""
     corners = np.array([[x, y, z] for x in (-32768, LIMIT) for y in (-32768, LIMIT)
@@ -132,18 +168,49 @@ def candidate_counts(build, queries):
     return np.array(candidates), np.array(full)
 
 
-def collide(rng, count, bank=0, row_key=(5, 9, 3)):
-    """Keys that share their bank and both row hashes, with edge 0."""
-    u, v, w = row_key
+def null_space(masks, width=48):
+    """Basis of the keys whose AND with every mask has even parity."""
+    pivots = {}
+    for mask in masks:
+        for bit, row in pivots.items():
+            if mask >> bit & 1:
+                mask ^= row
+        if mask:
+            bit = mask.bit_length() - 1
+            for other in pivots:
+                if pivots[other] >> bit & 1:
+                    pivots[other] ^= mask
+            pivots[bit] = mask
+    basis = []
+    for free in range(width):
+        if free in pivots:
+            continue
+        vector = 1 << free
+        for bit, row in pivots.items():
+            if row >> free & 1:
+                vector |= 1 << bit
+        basis.append(vector)
+    return basis
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 65536 if value > LIMIT else value
+
+
+def collide(rng, count, bank=0):
+    """Voxel keys, with edge 0, that share their bank and both rows."""
+    basis = null_space(tm.ROW_MASKS[0] + tm.ROW_MASKS[1])
+    start = int(rng.integers(0, 1 << 48))
     keys = set()
     while len(keys) < count:
-        high_x = int(rng.integers(0, 64))
-        high_y = int(rng.integers(0, 64))
-        high_z = int(rng.integers(0, 128))
-        vx = ((high_x << 10) | (((u ^ high_x) & 0x1FF) << 1) | (bank & 1))
-        vy = ((high_y << 10) | (((v ^ high_y) & 0x1FF) << 1) | (bank >> 1))
-        vz = (high_z << 9) | ((w ^ high_z) & 0x1FF)
-        keys.add(tuple(c - 65536 if c > LIMIT else c for c in (vx, vy, vz)))
+        key = start
+        for vector in basis:
+            if rng.integers(0, 2):
+                key ^= vector
+        voxel = (signed16(key), signed16(key >> 16), signed16(key >> 32))
+        if (sum(voxel) & 3) == bank:
+            keys.add(voxel)
     ordered = sorted(keys)
     rng.shuffle(ordered)
     return np.array(ordered, dtype=np.int32)
@@ -208,6 +275,7 @@ GENERATORS = {
     "sweep": sweep, "ground": ground, "boxes": boxes, "cluster": cluster,
     "dense": dense, "uniform": uniform, "limits": limits, "dense_voxel": dense_voxel,
     "equal_distances": equal_distances, "shared_page": shared_page, "isolated": isolated,
+    "grid": grid, "random_voxels": random_voxels, "lattice": lattice,
 }
 
 

@@ -23,24 +23,37 @@ CASES = os.path.join(HERE, "..", "tests", "cases")
 
 
 class HashTests(unittest.TestCase):
-    def test_rotate(self):
-        self.assertEqual(tm.rotl9(0x100, 1), 0x001)
-        self.assertEqual(tm.rotl9(0x003, 5), 0x060)
-
-    def test_bank_is_parity(self):
+    def test_bank_is_coordinate_sum(self):
         rng = np.random.default_rng(1)
         for key in rng.integers(-32768, 32768, size=(200, 3)):
-            bank, row0, row1 = tm.hash_place(*map(int, key))
-            self.assertEqual(bank, (int(key[0]) & 1) + 2 * (int(key[1]) & 1))
+            vx, vy, vz = map(int, key)
+            bank, row0, row1 = tm.hash_place(vx, vy, vz)
+            self.assertEqual(bank, (vx + vy + vz) % 4)
+            self.assertEqual(bank, ((vx & 0xFFFF) + (vy & 0xFFFF) + (vz & 0xFFFF)) & 3)
             self.assertTrue(0 <= row0 < 512 and 0 <= row1 < 512)
 
-    def test_row_formula(self):
-        # vx = 2 gives u = 1, every other field 0
-        self.assertEqual(tm.hash_place(2, 0, 0), (0, 1, tm.rotl9(1, 3)))
-        self.assertEqual(tm.hash_place(0, 2, 0), (0, tm.rotl9(1, 5), 1))
-        self.assertEqual(tm.hash_place(0, 0, 1), (0, tm.rotl9(1, 2), tm.rotl9(1, 7)))
-        self.assertEqual(tm.hash_place(1 << 10, 0, 0), tm.hash_place(2, 0, 0))
-        self.assertEqual(tm.hash_place(0, 0, 1 << 9), tm.hash_place(0, 0, 1))
+    def test_placement_examples(self):
+        # Worked examples of the interface specification, Hash placement
+        examples = [((1, 0, 0), 0x0000_0000_0001, 1, 1258, 1996),
+                    ((1, 2, 3), 0x0003_0002_0001, 2, 2193, 2830),
+                    ((-1, 30, -7), 0xFFF9_001E_FFFF, 2, 2162, 3061),
+                    ((-32768, 32767, 5), 0x0005_7FFF_8000, 0, 7, 591)]
+        for voxel, key, bank, first, second in examples:
+            self.assertEqual(tm.voxel_key(*voxel), key)
+            got_bank, row0, row1 = tm.hash_place(*voxel)
+            self.assertEqual(got_bank, bank)
+            self.assertEqual(tm.bucket_number(bank, 0, row0), first)
+            self.assertEqual(tm.bucket_number(bank, 1, row1), second)
+
+    def test_rows_are_mask_parities(self):
+        # A single key bit sets the row bits whose masks hold it
+        for bit in (0, 15, 16, 31, 32, 47):
+            key = 1 << bit
+            vx, vy, vz = (scenes.signed16(key >> shift) for shift in (0, 16, 32))
+            _, row0, row1 = tm.hash_place(vx, vy, vz)
+            for table, row in ((0, row0), (1, row1)):
+                want = sum(((tm.ROW_MASKS[table][i] >> bit) & 1) << i for i in range(9))
+                self.assertEqual(row, want)
 
     def test_collide_fill_order(self):
         rng = np.random.default_rng(2)

@@ -61,23 +61,34 @@ FLAG_NONE = 4
 
 # Hash placement
 
-def rotl9(value, amount):
-    value = value & 0x1FF
-    return ((value << amount) | (value >> (9 - amount))) & 0x1FF
+# Row masks of the two choice tables, bit i of a row first
+ROW_MASKS = (
+    (0x1BB5_11F5_FC5A, 0x7E7E_9DD8_731D, 0x285B_1741_7D4E, 0x336A_3315_D12F,
+     0xECC8_5D53_E7D6, 0x8CAE_41A0_F9B3, 0x7001_26D4_3C85, 0x8929_22C2_1505,
+     0xDE68_BD11_914C),
+    (0x8CA7_FEB1_97EA, 0x0972_FD09_B340, 0x7A48_A839_804F, 0xF33B_9F19_5B97,
+     0x6C98_DC01_8616, 0xB565_A9FE_5144, 0xE2F3_66EF_86A3, 0x2A25_213C_786D,
+     0xA995_EBF2_416F),
+)
+
+
+def voxel_key(vx, vy, vz):
+    """48-bit key {vz, vy, vx} of 16-bit two's complement vectors."""
+    return ((vz & 0xFFFF) << 32) | ((vy & 0xFFFF) << 16) | (vx & 0xFFFF)
+
+
+def row_of(key, table):
+    row = 0
+    for bit, mask in enumerate(ROW_MASKS[table]):
+        row |= (bin(key & mask).count("1") & 1) << bit
+    return row
 
 
 def hash_place(vx, vy, vz):
-    """Bank and the two row hashes of a voxel key (values taken as 16-bit vectors)."""
-    ux = vx & 0xFFFF
-    uy = vy & 0xFFFF
-    uz = vz & 0xFFFF
-    bank = (ux & 1) + 2 * (uy & 1)
-    u = ((ux >> 1) & 0x1FF) ^ ((ux >> 10) & 0x3F)
-    v = ((uy >> 1) & 0x1FF) ^ ((uy >> 10) & 0x3F)
-    w = (uz & 0x1FF) ^ ((uz >> 9) & 0x7F)
-    row0 = u ^ rotl9(v, 5) ^ rotl9(w, 2)
-    row1 = rotl9(u, 3) ^ v ^ rotl9(w, 7)
-    return bank, row0, row1
+    """Bank and the two rows of a voxel."""
+    key = voxel_key(vx, vy, vz)
+    bank = (vx + vy + vz) & 3
+    return bank, row_of(key, 0), row_of(key, 1)
 
 
 def bucket_number(bank, table, row):
