@@ -494,6 +494,7 @@ class Plan:
         self.queue = list(order)
         self.loaded = {}
         self.reset_count = 0
+        self.reset_history = []
         self.unwaited = []
         self.interrupted = set()
         steps = self.case.get("host")
@@ -510,6 +511,10 @@ class Plan:
         engine.settle()
         self.final_checks(engine)
         self.final_dumps = self.dump_regions("final")
+        self.final_all = None
+        if self.case.get("dump_all"):
+            self.final_all = "final_all.hex"
+            self.emit(f"dump 0x0 0x{MEMORY_TOP:x} {self.final_all}")
         self.emit("end")
 
     def words(self, name):
@@ -558,8 +563,12 @@ class Plan:
             engine.settle()
             budget = step.get("max", self.budget(engine.history[start:]))
             self.emit(f"poll {self.reg('RING_HEAD')} 0xffffffff 0x{engine.head:x} {budget}")
-            state = int(engine.fetched) | (engine.halted << 1)
-            self.emit(f"poll {self.reg('STATUS')} 0x3 0x{state:x} {budget}")
+            if step.get("head_only"):
+                # Leave the outcome to the checker, so that a wrong one still gives its dumps
+                self.emit(f"idle {step.get('settle', 200)}")
+            else:
+                state = int(engine.fetched) | (engine.halted << 1)
+                self.emit(f"poll {self.reg('STATUS')} 0x3 0x{state:x} {budget}")
         elif op == "wait_irq":
             engine.settle()
             if not engine.irq_level():
@@ -567,6 +576,8 @@ class Plan:
             self.emit(f"wait_irq 1 {step.get('max', 200000)}")
         elif op == "idle":
             self.emit(f"idle {step['n']}")
+        elif op == "wait_records":
+            self.emit(f"wait_records {step['open']} {step.get('max', 200000)}")
         elif op == "abort":
             self.write(engine, "CTRL", engine.enable | tm.CTRL_ABORT)
         elif op == "resume":
@@ -631,6 +642,7 @@ class Plan:
                 self.record_reset(engine, "cycle", job, index)
             engine.reset()
             self.reset_count += 1
+            self.reset_history.append(len(engine.history))
             # Jobs the host did not wait for may have written part of their outputs
             self.interrupted.update(self.unwaited)
             self.unwaited = []

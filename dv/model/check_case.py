@@ -25,6 +25,7 @@ TARGETS = {
     "page_fetch_ratio": (1.5, "max"),
     "mac_busy": (0.75, "min"),
 }
+COUNT_PASS_LATENCY = 64
 ACCURACY_SHARE = 0.995
 ACCURACY_MAX_ULP = 2.0
 
@@ -42,6 +43,9 @@ class Checker:
         self.sim_end = None
         self.dumps = {}
         self.perf_printed = set()
+        self.bus_counts = []
+        self.count_passes = []
+        self.record_counts = None
 
     def line(self, ok, name, detail=""):
         # The test runner reads the name up to the first ': ' and lists names split by ';'
@@ -80,6 +84,10 @@ class Checker:
                     self.stats[fields[1]] = int(fields[2], 0)
                 elif fields[0] == "RESULT" and len(fields) == 3:
                     self.results[fields[1]] = int(fields[2], 0)
+                elif fields[0] == "BCOUNT" and len(fields) == 4:
+                    self.bus_counts.append((fields[1], int(fields[2], 0), int(fields[3])))
+                elif fields[0] == "COUNTPASS" and len(fields) == 4:
+                    self.count_passes.append(tuple(int(f) for f in fields[1:]))
                 elif fields[0] == "SIM":
                     self.sim_end = raw.strip()
         ok = self.sim_end is not None and self.sim_end.startswith("SIM PASS")
@@ -104,6 +112,64 @@ class Checker:
         if memory is None:
             self.line(False, f"dump of {region_name}", f"{file} missing, {self.context()}")
         return memory
+
+    # Record write responses of each descriptor, from the memory model
+
+    def match_record_counts(self):
+        """Pair each status write with the model's descriptor and count the record write
+        responses since the previous status write or reset."""
+        self.record_counts = {}
+        self.record_count_problem = None
+        events = []
+        since = 0
+        for kind, address, count in self.bus_counts:
+            if kind == "status":
+                events.append((address, count - since))
+            since = count
+        history = self.plan.engine.history
+        if len(events) != len(history):
+            self.record_count_problem = (f"{len(events)} status writes at the bus, "
+                                         f"{len(history)} descriptors in the model")
+            return
+        for execution, (address, responses) in zip(history, events):
+            want = self.plan.ring_base + 128 * execution.index + 96
+            if address != want:
+                self.record_count_problem = (f"status write at 0x{address:010x} where the model "
+                                             f"retires slot {execution.index} at 0x{want:010x}")
+                return
+            self.record_counts[id(execution)] = responses
+
+    def record_responses(self, execution):
+        """Record write responses of one descriptor, or None when they cannot be paired."""
+        if self.record_counts is None:
+            self.match_record_counts()
+        return self.record_counts.get(id(execution))
+
+    def check_record_responses(self):
+        """Status word 25 of an attention job and PERF_QUERIES count the record write
+        responses that arrived, whatever their response code."""
+        for execution in self.plan.engine.history:
+            job = self.plan.jobs[execution.job]
+            if job.kind != "attn" or execution.code in (tm.DESC_ERROR, tm.NO_TABLE):
+                continue
+            name = f"attn {job.name} record responses"
+            responses = self.record_responses(execution)
+            if responses is None:
+                self.line(False, name, f"cannot pair the responses with the descriptor: "
+                          f"{self.record_count_problem}; {self.context()}")
+                continue
+            if execution.code == tm.OK:
+                self.line(responses == job.count, name,
+                          f"{responses} record write responses at the bus, {job.count} queries"
+                          + ("" if responses == job.count else f"; {self.context()}"))
+            else:
+                print(f"INFO {name}: {responses} record write responses at the bus before "
+                      f"the status write ({tm.ERROR_NAMES[execution.code]})", flush=True)
+            perf = self.stats.get(f"{job.name}_PERF_QUERIES")
+            if perf is not None:
+                self.line(perf == responses, f"attn {job.name} PERF_QUERIES",
+                          f"{perf}, record write responses at the bus {responses}"
+                          + ("" if perf == responses else f"; {self.context()}"))
 
     # Registers
 
@@ -143,6 +209,10 @@ class Checker:
                    for i in range(8) if expect[i] is not None and expect[i] != got[i]]
             if got[4] == 0:
                 bad.append("word 28 (job cycles) is 0")
+            if self.plan.jobs[execution.job].kind == "build" and execution.code == tm.POOL_FULL:
+                print(f"INFO {label}: word 27 is {int(got[3])}, the voxels need "
+                      f"{self.plan.jobs[execution.job].model.pages} pages (the specification "
+                      f"gives no value for word 27 after POOL_FULL)", flush=True)
             if self.plan.jobs[execution.job].kind == "attn" and execution.code == tm.OK:
                 self.check_page_fetch_floor(execution, int(got[3]))
             self.line(not bad, label, tm.ERROR_NAMES[execution.code]
@@ -163,6 +233,12 @@ class Checker:
         elif job.kind == "attn" and code == tm.OK:
             expect[1] = job.count
             expect[2] = sum(1 for q in job.expected if q.capped)
+        elif job.kind == "attn":
+            # Records written are the record write responses that arrived, OKAY or not
+            expect[1] = self.record_responses(execution)
+            if expect[1] is None:
+                self.line(False, f"status word 25 of {job.name}",
+                          f"record responses not paired: {self.record_count_problem}")
         return expect
 
     def check_page_fetch_floor(self, execution, got):
@@ -198,6 +274,12 @@ class Checker:
         pattern_words.fill_pattern(s_low, s_low + 4 * job.count)
         pattern = pattern_words.words(s_low, job.count)
         name = f"build {job.name}"
+        if job.spec.get("must_build"):
+            self.line(job.model.error == tm.OK, f"{name} fits the table",
+                      f"{job.count} points, {job.model.voxels} voxels in the model, "
+                      f"{tm.ERROR_NAMES[job.model.error]}"
+                      + ("" if job.model.fail_index is None else
+                         f" at point {job.model.fail_index}"))
 
         # Slot map
         if code == tm.OK:
@@ -449,6 +531,9 @@ class Checker:
             kind = target["target"]
             job = self.plan.jobs[target["job"]]
             start = self.marks.get(f"{job.name}_start")
+            if kind == "count_pass":
+                self.check_count_pass(job)
+                continue
             if kind == "insert_rate":
                 end = self.marks.get(f"{job.name}_end")
                 if start is None or end is None:
@@ -484,6 +569,32 @@ class Checker:
                     continue
                 value = busy / max(cycles, 1)
             self.target(f"{job.name}_{kind}", value, limit, direction)
+
+    def check_count_pass(self, job):
+        """Count pass at the bus, from the first point read to the last slot map write
+        before the first rank read, against one insert a cycle."""
+        placed = [e.job for e in self.plan.engine.history
+                  if self.plan.jobs[e.job].kind == "build" and e.code == tm.OK]
+        if job.name not in placed:
+            self.line(False, f"count pass {job.name}", "the model's build does not complete")
+            return
+        number = placed.index(job.name)
+        if number >= len(self.count_passes):
+            self.line(False, f"count pass {job.name}", f"{len(self.count_passes)} COUNTPASS "
+                      f"lines in sim.log, build {number + 1} needs one; {self.context()}")
+            return
+        start, last_write, rank_read = self.count_passes[number]
+        cycles = last_write - start
+        limit = job.count + COUNT_PASS_LATENCY
+        print(f"INFO {job.name} count pass: {job.count} points, first point read at cycle "
+              f"{start}, last slot map write at {last_write}, first rank read at {rank_read}; "
+              f"{cycles} cycles, {job.count / max(cycles, 1):.3f} inserts a cycle; limit "
+              f"N + {COUNT_PASS_LATENCY} = {limit} cycles, {COUNT_PASS_LATENCY} of them for "
+              f"the pipeline's latency", flush=True)
+        stalls = self.stats.get(f"{job.name}_PERF_INSERT_STALL")
+        if stalls is not None:
+            print(f"INFO {job.name} PERF_INSERT_STALL {stalls}", flush=True)
+        self.target(f"{job.name}_count_pass_cycles", cycles, limit, "max")
 
     def counter_target(self, job, kind):
         """A target figure from the performance counters alone, or None if one is missing."""
@@ -609,6 +720,67 @@ class Checker:
                       f"{len(pairs)} such pairs, {len(job.pages_touched)} distinct pages")
         self.line(bool(pairs), f"scene {job.name} shared page", detail)
 
+    # Writes anywhere in memory
+
+    def allowed_writes(self):
+        """Address ranges that the jobs run may write, by the model's outcomes."""
+        ranges = []
+        plan = self.plan
+        for index in range(1 << plan.ring_log2):
+            status = plan.ring_base + 128 * index + 96
+            ranges.append((status, status + 32))
+        outcomes = plan.job_outcomes()
+        for name, job in plan.jobs.items():
+            execution = outcomes[name]
+            cut = execution is None and name in plan.interrupted
+            code = None if execution is None else execution.code
+            if job.kind == "build":
+                if cut or code not in (None, tm.DESC_ERROR, tm.NO_TABLE):
+                    ranges.append((job.slots_region.address,
+                                   job.slots_region.address + 4 * job.count))
+                if job.model.slots is not None and (cut or code in (tm.OK, tm.BUS_ERROR,
+                                                                    tm.ABORTED)):
+                    low = job.coords_region.address
+                    ranges.append((low, low + 64 * job.model.pages))
+            elif cut or code in (tm.OK, tm.BUS_ERROR, tm.ABORTED):
+                low = job.out_region.address
+                ranges.append((low, low + 256 * job.count))
+        return ranges
+
+    def check_all_writes(self):
+        if not self.plan.final_all:
+            return
+        name = "no write outside the outputs"
+        got = self.dump(self.plan.final_all)
+        if got is None:
+            self.line(False, name, f"{self.plan.final_all} missing")
+            return
+        if self.plan.extra_files:
+            self.line(False, name, "the case loads files during the run, so the initial "
+                      "image does not hold")
+            return
+        initial = self.plan.memory()
+        ranges = self.allowed_writes()
+        outside = []
+        changed = 0
+        for beat in sorted(set(initial.beats) | set(got.beats)):
+            before = initial.beats.get(beat, bytes(32))
+            after = got.beats.get(beat, bytes(32))
+            if before == after:
+                continue
+            changed += 1
+            for offset in range(32):
+                address = beat + offset
+                if before[offset] != after[offset] and not any(
+                        low <= address < high for low, high in ranges):
+                    outside.append(address)
+                    break
+        detail = f"{changed} beats changed"
+        if outside:
+            detail += (f", {len(outside)} outside the outputs the specification allows, first "
+                       f"at 0x{outside[0]:010x}; {self.context()}")
+        self.line(not outside, name, detail)
+
     # Writes after an error status
 
     def check_snapshots(self):
@@ -643,6 +815,8 @@ class Checker:
                 self.check_build(job, execution)
             else:
                 self.check_attn(job, execution)
+        self.check_record_responses()
+        self.check_all_writes()
         self.check_snapshots()
         self.check_scene()
         self.check_shared_page()

@@ -74,6 +74,17 @@ def run(plan, directory):
                 log.write(f"STAT {job.name}_PERF_MAC_BUSY {10 * job.count}\n")
             else:
                 log.write(f"STAT {job.name}_PERF_INSERT_STALL 0\n")
+        # Record write responses at each status write and reset
+        responses = 0
+        cut = list(plan.reset_history)
+        for number, execution in enumerate(plan.engine.history):
+            for _ in range(cut.count(number)):
+                log.write(f"BCOUNT reset 0x0 {responses}\n")
+            job = plan.jobs[execution.job]
+            if job.kind == "attn" and execution.code == tm.OK:
+                responses += job.count
+            address = plan.ring_base + 128 * execution.index + 96
+            log.write(f"BCOUNT status 0x{address:010x} {responses}\n")
         log.write("RESULT cycles 1\nSIM PASS\n")
     # Descriptors dumped before their slot was reused hold their own status
     early = {}
