@@ -346,11 +346,18 @@ module ty_hash_expand
   assign po_ready        = ps_ready && (released_r != '0);
   assign page_last_taken = po_valid && po_ready && po_data.last;
 
+  // The release arrives late from i_exp_ready, so it only selects between two sums
+  logic [AHEAD_W-1:0] released_kept;
+  logic [AHEAD_W-1:0] released_more;
+
+  assign released_kept = released_r - AHEAD_W'(page_last_taken);
+  assign released_more = released_kept + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       released_r <= '0;
     end else begin
-      released_r <= released_r + AHEAD_W'(release_group) - AHEAD_W'(page_last_taken);
+      released_r <= release_group ? released_more : released_kept;
     end
   end
 
