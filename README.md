@@ -448,10 +448,6 @@ float64 sampler. The targets are measured from the block's counters.
   of: keys that all fall in one bank of both hash tables take 0.66 points
   a cycle, a run that alternates between two rows of one store bank 0.68,
   and random slots about 0.94 (unit tests of ty_fps_vox and ty_fps_accum).
-- The lanes take the upper half of a store row a cycle after its read, and
-  the finish pass waits with its read data, so both rely on a macro holding
-  its read data until the next read. The RAM wrappers and the project's
-  macro models do, and the macros are taken to do the same.
 - Every proof of Tychy-FPS is bounded, at 13 to 18 cycles from reset, which
   covers about one job's first bursts and, for the hash table, a reduced
   table of 8 buckets. The writer's progress bound and its limit of 8 bursts
