@@ -45,7 +45,7 @@ package ty_pta_pkg;
     coord_t x;
   } voxel_key_t;
 
-  // Hash table: banks by x and y parity, two choice tables a bank,
+  // Hash table: banks by coordinate sum, two choice tables a bank,
   // each table split into sub-banks by its low row bits
   localparam int unsigned HASH_BANKS = 4;
   localparam int unsigned HASH_TABLES = 2;
