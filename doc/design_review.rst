@@ -519,6 +519,85 @@ of DR-37, and the last column names the run that covers each finding.
        behind the sweep replay's table.
      - None
 
+Hash placement review
+---------------------
+
+The hash table's placement was changed after the units were written: the bank
+became the coordinate sum modulo 4, each row bit the parity of the key under
+a generated mask, the expansion's schedule 7 issue cycles, and the write
+buffer's drain four ports. One reviewer who had only the requirements and the
+description of the change worked cases through it, recomputed the rank
+claims, the placement examples and the neighbor banks with a script of their
+own, and replayed the capacity table. The findings below were read against
+the RTL and the description was fixed. The rank claims, the examples, the
+bank of every neighbor and the insert rate held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HP-01
+     - The last point of the count pass is a new voxel whose bucket the walk
+       reads first. Its update is still in the write buffer when stages Q to
+       C are empty, so a walk that waits only for the pipeline reads stale
+       data, and the buffered copy later overwrites the base pages.
+     - Unclear description (allows data corruption)
+     - The RTL already waited for the buffer and its drain ports. The
+       description says so, and the placement pass starts only after the
+       walk ends without POOL_FULL.
+     - Assertion a_insert_idle of ty_hash_walk in every build test
+   * - HP-02
+     - A port drains a bucket's entry in the cycle in which stage A reads
+       that bucket for a repeat of its voxel. The entry has left the buffer
+       and memory still holds the old copy, so the voxel is inserted twice
+       with two points of rank 0.
+     - Unclear description (allows data corruption)
+     - The description states the drain in cycles: a port picks an entry
+       whose memory stage Q does not hold and writes it in the next cycle,
+       in which stage A reads only those memories.
+     - Assertion a_no_read_write of ty_hash_insert, hash unit tests
+       (random and one-bank streams), build_count_line
+   * - HP-03
+     - An update coalesces into a buffer entry in the cycle that entry is
+       picked to drain. If the pick frees the entry, the increment is lost
+       and the voxel's third point gets rank 1 again.
+     - Unclear description (allows data corruption)
+     - The entry stays valid with the new data and the next cycle's write
+       carries it, as the RTL did. The description says so.
+     - Hash unit test "voxel pairs"
+   * - HP-04
+     - Both buckets of a voxel are full and two points of it arrive back to
+       back. If the stash entry were written as the first point leaves stage
+       C, the second would miss it and both would get rank 0.
+     - Unclear description (allows data corruption)
+     - The stash entry and its fill count are written at the end of stage
+       B2, so the request behind sees them in its own B2.
+     - Hash unit test "stash pairs", build_hash_stash
+   * - HP-05
+     - The capacity table gave no insertion order, origin or seed, and a
+       replay in other orders gave walls of 10,537 to 15,412 voxels against
+       13,870. It also called nine rows frames of up to half the entries
+       where ten rows stood there and two exceeded 8,192.
+     - Unclear description
+     - Each shape's order, seed and ground rule is given, and the rows and
+       the figure for even coordinates are corrected.
+     - ``python3 rtl/hash/gen_ty_hash_rows.py --table``; build_wall_x,
+       build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0,
+       build_random_half
+   * - HP-06
+     - TABLE_FULL arrives with points still in the pipeline behind the
+       failing one. The description did not say whether they write slot
+       words or raise TABLE_FULL again.
+     - Unclear description
+     - The failing point and every later one get no slot word from the
+       count pass and raise no further error.
+     - build_table_full
+
 Tychy-LHR review
 ----------------
 
