@@ -103,16 +103,17 @@ module ty_ram_2p #(
       end
     end
 
-    // Remember the row of the last read
+    // Select the row of the last read
     if (ROWS > 1) begin : g_read_row
       always_ff @(posedge i_clk) begin
         if (i_re) read_row_r <= read_row;
       end
-    end else begin : g_read_one
-      assign read_row_r = '0;
-    end
 
-    assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
+      assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
+    end else begin : g_read_one
+      assign read_row_r  = '0;
+      assign macro_rdata = DATA_W'(row_rdata[0]);
+    end
 
     // No reset: the flag is known one cycle after i_re is
     always_ff @(posedge i_clk) begin

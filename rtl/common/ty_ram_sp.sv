@@ -71,16 +71,17 @@ module ty_ram_sp #(
       end
     end
 
-    // Remember the row of the last read
+    // Select the row of the last read
     if (ROWS > 1) begin : g_read_row
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) read_row_r <= row_sel;
       end
-    end else begin : g_read_one
-      assign read_row_r = '0;
-    end
 
-    assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
+      assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
+    end else begin : g_read_one
+      assign read_row_r  = '0;
+      assign macro_rdata = DATA_W'(row_rdata[0]);
+    end
 
     // No reset: the flag is known one cycle after i_en and i_we are
     always_ff @(posedge i_clk) begin
