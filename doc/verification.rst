@@ -25,7 +25,12 @@ bursts has been taken. Protocol checks cover both interfaces: no burst
 crosses 4 KiB, lengths and sizes are legal, payloads are held until
 accepted, W bursts are never paused once started, and every valid and ready
 output of the block is low at every rising edge in reset, so no port takes a
-transfer. A cycle watchdog ends a hung test.
+transfer. A cycle watchdog ends a hung test. The memory model also logs the
+record write responses counted so far at every status write and reset, and
+for each build the cycle of its first point read, its last slot map write
+before the first rank read, and that rank read. The host can wait until a
+given number of output records are open, for example to abort with records
+in flight.
 
 A reset trigger watches the memory ports and resets the block in the cycle
 that a condition first holds. The reset is driven at the falling edge of
@@ -167,6 +172,13 @@ Checks
    * - Ring
      - RING_HEAD, STATUS, IRQ_STATUS, ERR_INFO and ERR_HEAD as the model's
        ring says, and no write after an error status
+   * - Record responses
+     - Status word 25 and PERF_QUERIES of an attention job against the record
+       write responses that the memory model counted for that job, OKAY or
+       not. The model counts them from one status write or reset to the next
+   * - Memory of a dump_all case
+     - The whole memory against the initial image. Only the outputs that the
+       model's outcomes allow may change
    * - Memory after a reset
      - The whole memory, dumped right after a reset under traffic, against
        the table of the Reset section of the interface specification. Every
@@ -237,6 +249,48 @@ Test plan
        the share of outputs within 1 ulp
    * - Capped and uncapped queries on one page (DR-05)
      - attn_shared_page (slow, out-of-order reads), attn_shared_page_fast
+   * - Build job, Passes: page count of a large voxel
+     - build_pool_pile: 65,535 points in voxel (0, 0, 0) at edge exponent 15
+       and a pool of 1 page end with POOL_FULL, the status words of a failed
+       build, ranks in the slot map and no other write anywhere in memory
+   * - Build job, Passes: page count of a large voxel
+     - build_pile_exact: the same voxel with a pool of exactly 8,192 pages
+       completes, reports 8,192 pages and writes only its slot map and
+       coordinate records
+   * - Build job, Hash placement: capacity on a wall
+     - build_wall_x: a wall along x of 200 x 12 voxels at edge exponent 8,
+       one point a voxel, places all 2,400 voxels, word for word
+   * - Build job, Hash placement: capacity on a wall
+     - build_wall_wide: a wall of 400 x 20 voxels at edge exponent 7 (the
+       same wall length, since 400 voxels do not fit the int16 range at edge
+       exponent 8) places all 8,000 voxels
+   * - Build job, Hash placement: capacity on a surface
+     - build_box_shell: the shell of a box of voxels 0 to 39 on each axis
+       places all 9,128 voxels
+   * - Build job, Hash placement: capacity on a solid
+     - build_cube_solid: a solid cube of voxels 0 to 19 on each axis places
+       all 8,000 voxels
+   * - Build job, Hash placement: capacity on a plane
+     - build_plane_z0: 64 x 64 voxels in the layers z = -1 and 0 (8,192
+       voxels) place word for word
+   * - Build job, Hash placement: capacity on random keys
+     - build_random_half: 8,192 random distinct voxels place word for word
+   * - Build job, Passes: one insert a cycle
+     - build_count_line: the count pass of a vertical line of 1,024 voxels
+       (0, 0, z) at edge exponent 0, memory answering in one cycle, takes at
+       most N + 64 cycles at the bus
+   * - Build job, Passes: one insert a cycle
+     - build_count_random: the same on 9,000 random distinct voxels
+   * - Status words and PERF_QUERIES of an attention job
+     - attn_flush_records: 24 queries (k = 8, C = 4, H = 1), write responses
+       200 cycles after each burst, SLVERR on the third record. Word 25 and
+       the PERF_QUERIES increase equal the record responses of the job
+   * - Status words and PERF_QUERIES of an attention job
+     - attn_abort_records: ABORT once 4 records are open, with the same
+       memory. Word 25 and PERF_QUERIES equal the record responses of the job
+   * - Performance: page fetches on a plane at z = 0
+     - target_rate_plane_z0: query rate and page fetches at k = 16, C = 64 on
+       a ground plane that crosses z = 0
 
 Target measurements
 -------------------
@@ -260,6 +314,10 @@ figures are taken from them and from the model.
        touch
    * - MAC lane use
      - ``PERF_MAC_BUSY / PERF_BUSY``
+   * - Count pass cycles
+     - From the first point read (AR of ID 1) to the last slot map write before
+       the first rank read (AR of ID 2), at the bus, against N + 64 cycles, of
+       which 64 allow for the pipeline's latency
 
 Every scene is thinned to at most 8 points a voxel, and its queries are
 sorted by Morton code. The checker prints from the model, never from the
@@ -297,6 +355,10 @@ the rate target.
    * - sparse
      - ground plane of 5,000 points on 1,000 x 1,000 units
      - 1,200, one for every four points
+   * - plane_z0
+     - 45 x 45 points 100 units apart from -2,200, z within 20 units of 0,
+       edge exponent 8, so the plane lies in the voxel layers z = -1 and 0
+     - every point (2,025)
 
 A scene check fails the test when a voxel holds more than 8 points, or when
 fewer than 90 % of the cluster queries have 216 candidates. The accuracy
