@@ -40,7 +40,6 @@ module ty_ram_2p #(
     logic [MACRO_ADDR_W-1:0]            macro_raddr;
     logic [       ROW_W-1:0]            write_row;
     logic [       ROW_W-1:0]            read_row;
-    logic [       ROW_W-1:0]            read_row_r;
     logic [      DATA_W-1:0]            macro_rdata;
     logic                               read_r;
     logic [      DATA_W-1:0]            hold_r;
@@ -105,13 +104,14 @@ module ty_ram_2p #(
 
     // Select the row of the last read
     if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row_r;
+
       always_ff @(posedge i_clk) begin
         if (i_re) read_row_r <= read_row;
       end
 
       assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
     end else begin : g_read_one
-      assign read_row_r  = '0;
       assign macro_rdata = DATA_W'(row_rdata[0]);
     end
 

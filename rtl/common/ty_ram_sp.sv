@@ -39,7 +39,6 @@ module ty_ram_sp #(
     logic [       PAD_W-1:0]            wdata_pad;
     logic [MACRO_ADDR_W-1:0]            macro_addr;
     logic [       ROW_W-1:0]            row_sel;
-    logic [       ROW_W-1:0]            read_row_r;
     logic [      DATA_W-1:0]            macro_rdata;
     logic                               read_r;
     logic [      DATA_W-1:0]            hold_r;
@@ -73,13 +72,14 @@ module ty_ram_sp #(
 
     // Select the row of the last read
     if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row_r;
+
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) read_row_r <= row_sel;
       end
 
       assign macro_rdata = DATA_W'(row_rdata[read_row_r]);
     end else begin : g_read_one
-      assign read_row_r  = '0;
       assign macro_rdata = DATA_W'(row_rdata[0]);
     end
 
