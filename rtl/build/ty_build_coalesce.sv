@@ -55,12 +55,14 @@ module ty_build_coalesce
   logic     [BEAT_CNT_W-1:0] beat_count;
   logic     [ REQ_CNT_W-1:0] req_count;
 
-  assign o_word_ready = (left_r != '0) && beat_fifo_ready && req_fifo_ready;
-  assign take = i_word_valid && o_word_ready;
-
   // Bursts end at every 256-byte boundary, so none crosses 4 KiB
   assign beat_end = (lane_r == LANE_W'(LANES - 1)) || (left_r == COUNT_W'(1));
   assign burst_end = beat_end && ((&beat_addr_r[BURST_LSB-1:BEAT_LSB]) || (left_r == COUNT_W'(1)));
+
+  // Only a word that closes a beat or a burst needs room in the queues
+  assign o_word_ready = (left_r != '0) && (beat_fifo_ready || !beat_end) &&
+                        (req_fifo_ready || !burst_end);
+  assign take = i_word_valid && o_word_ready;
 
   // Merge the word into its lane
   always_comb begin

@@ -4,6 +4,7 @@ module tb_ty_build;
   import ty_pta_pkg::*;
 
   localparam int unsigned JOB_CYCLES = 400000;
+  localparam int unsigned COUNT_LATENCY = 64;
   localparam addr_t SRC_REGION = 40'h01_0010_0000;
   localparam addr_t AUX_REGION = 40'h01_0020_0000;
   localparam addr_t COORD_REGION = 40'h01_0040_0000;
@@ -534,6 +535,32 @@ module tb_ty_build;
     if (done) done_cycle <= cycle;
   end
 
+  // Count pass at the ports, from the first insert to the last slot beat before the walk
+  int unsigned first_insert_cycle = 0;
+  int unsigned last_slot_beat_cycle = 0;
+  bit          insert_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (start) insert_seen = 1'b0;
+    if (hash_req_valid && hash_req_ready && hash_req.op == HOP_INSERT && !insert_seen) begin
+      insert_seen = 1'b1;
+      first_insert_cycle <= cycle;
+    end
+    if (slot_beat_valid && slot_beat_ready && !walked) last_slot_beat_cycle <= cycle;
+  end
+
+  // Check the count pass against N plus the pipeline's latency
+  task automatic check_count_rate(frame_t f);
+    int unsigned span;
+    span = last_slot_beat_cycle - first_insert_cycle + 1;
+    checks++;
+    if (span > f.n + COUNT_LATENCY)
+      fail($sformatf("count pass of %0d points took %0d cycles, limit %0d", f.n, span,
+                     f.n + COUNT_LATENCY));
+    $display("[%0d] count pass of %0d points: %0d cycles from first insert to last slot beat",
+             cycle, f.n, span);
+  endtask
+
   // Slot map holds ranks when the walk starts
   bit check_ranks_now = 1'b0;
   frame_t cur;
@@ -741,7 +768,9 @@ module tb_ty_build;
     wr_ready_pct = 100;
     hash_ready_pct = 100;
     hash_rsp_pct = 100;
-    expect_done("full rate", make_frame(2000, 2, 300));
+    f = make_frame(2000, 2, 300);
+    expect_done("full rate", f);
+    check_count_rate(f);
     rd_ready_pct = 30;
     rd_beat_pct = 40;
     rd_lat_max = 80;
