@@ -156,6 +156,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 |---|---|---|---|
 | Selector, back-to-back 14-block queries | 16 cycles | 14.00 | make test (unit topk) |
 | Hash inserts a cycle: random, one-bank, vertical line in order and 9,000 random distinct voxels | 1 | 1.000 on each | make test (unit hash) |
+| Build count pass at the bus, memory answering in one cycle: 9,000 random distinct voxels and a line of 1,024 | N + 64 cycles (9,064 and 1,088) | 9,024 and 1,052 cycles | make test (build_count_random, build_count_line) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1865f3 | make coverage |
@@ -202,12 +203,6 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
   example a frame of even coordinates at E = 0. Voxels that share one value
   of (vx + vy + vz) mod 4, such as a line along (1, -1, 0), use one bank and
   end at 3,200 to 4,100.
-- The count pass of 9,000 random distinct voxels at E = 0 takes 9,304
-  cycles at the top level, more than N plus 64 cycles of latency, although
-  the hash unit takes one insert a cycle on the same kind of stream (unit
-  hash). In 280 cycles of that pass the slot map coalescer's beat FIFO is
-  full, the build unit stops taking responses and the hash unit's response
-  FIFO refuses requests.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
