@@ -519,7 +519,9 @@ words may have been written.
 The status words of a failed job hold the error code. Words 25 to 27 are 0
 after NO_TABLE and after a DESC_ERROR of validation. After a DESC_ERROR of
 the bias check, word 25 is 0 and words 26 and 27 count the capped queries and
-page fetches made before it. Word 25 of a failed build is 0. The error
+page fetches made before it. Word 25 of a failed build is 0. After
+POOL_FULL, word 26 gives the voxels and word 27 the pages that they need,
+the walk's total over the whole table. The error
 code in ``STATUS`` and ``ERR_INFO`` stays until the next error or a reset.
 
 When the status write itself gets an error response, the engine records
