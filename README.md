@@ -187,6 +187,15 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
   need 19.78 read beats a query when each is fetched once, so one 256-bit
   read port cannot carry 16 cycles a query. The test, at 20.97 cycles a
   query, is a listed known failure.
+- A ground plane through z = 0 (target_rate_plane_z0) misses the fetch
+  target at 2.11 page fetches a distinct page (1,334 over 632). Morton order
+  splits the voxel layers vz = -1 and vz = 0 at its top bit, so the queries
+  cross the plane twice and each pass needs every page of both layers. The
+  cache's 128 slots cannot hold the plane's pages between the two passes,
+  and even replacement by furthest next use would fetch about 1.8 times.
+  A sensor-centred frame whose surfaces cross a voxel coordinate of 0 loses
+  part of its reuse the same way. The test is a listed known failure, and
+  its rate meets the target at 13.83 cycles a query.
 - Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
   749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
   and 99.34 % of outputs within 1 ulp. The spec-exact weight model shows the
