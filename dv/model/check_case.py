@@ -209,10 +209,6 @@ class Checker:
                    for i in range(8) if expect[i] is not None and expect[i] != got[i]]
             if got[4] == 0:
                 bad.append("word 28 (job cycles) is 0")
-            if self.plan.jobs[execution.job].kind == "build" and execution.code == tm.POOL_FULL:
-                print(f"INFO {label}: word 27 is {int(got[3])}, the voxels need "
-                      f"{self.plan.jobs[execution.job].model.pages} pages (the specification "
-                      f"gives no value for word 27 after POOL_FULL)", flush=True)
             if self.plan.jobs[execution.job].kind == "attn" and execution.code == tm.OK:
                 self.check_page_fetch_floor(execution, int(got[3]))
             self.line(not bad, label, tm.ERROR_NAMES[execution.code]
@@ -227,7 +223,8 @@ class Checker:
         elif job.kind == "build" and code == tm.OK:
             expect[1:4] = [job.count, job.model.voxels, job.model.pages]
         elif job.kind == "build" and code == tm.POOL_FULL:
-            expect[1:3] = [0, job.model.voxels]
+            # Pages of the allocation walk over the whole table, not those that fit the pool
+            expect[1:4] = [0, job.model.voxels, job.model.pages]
         elif job.kind == "build" and code == tm.TABLE_FULL:
             expect[1] = 0
         elif job.kind == "attn" and code == tm.OK:
