@@ -318,8 +318,9 @@ class AttnJob:
         if self.bias and engine.hits_error(bias, "r"):
             execution.code = tm.BUS_ERROR
             return
-        if self.bias and not tm.bias_table_legal(self.bias_table):
+        if self.bias and not tm.bias_table_legal(self.bias_table[:, :self.h]):
             execution.code = tm.DESC_ERROR
+            execution.cause = "bias"
             return
         if engine.hits_error(reads, "r") or engine.hits_error(writes, "w"):
             execution.code = tm.BUS_ERROR

@@ -211,6 +211,8 @@ class Checker:
                 bad.append("word 28 (job cycles) is 0")
             if self.plan.jobs[execution.job].kind == "attn" and execution.code == tm.OK:
                 self.check_page_fetch_floor(execution, int(got[3]))
+            if execution.code == tm.DESC_ERROR and execution.cause == "bias":
+                bad += self.bias_error_words(execution, got)
             self.line(not bad, label, tm.ERROR_NAMES[execution.code]
                       + ("" if not bad else "; " + "; ".join(bad) + f"; {self.context()}"))
 
@@ -218,7 +220,9 @@ class Checker:
         job = self.plan.jobs[execution.job]
         code = execution.code
         expect = [code | (1 << 31), None, None, None, None, 0, 0, 0]
-        if code in (tm.DESC_ERROR, tm.NO_TABLE):
+        if code == tm.DESC_ERROR and execution.cause == "bias":
+            expect[1] = 0
+        elif code in (tm.DESC_ERROR, tm.NO_TABLE):
             expect[1:4] = [0, 0, 0]
         elif job.kind == "build" and code == tm.OK:
             expect[1:4] = [job.count, job.model.voxels, job.model.pages]
@@ -237,6 +241,42 @@ class Checker:
                 self.line(False, f"status word 25 of {job.name}",
                           f"record responses not paired: {self.record_count_problem}")
         return expect
+
+    def bias_error_words(self, execution, got):
+        """Problems with words 26 and 27 after a DESC_ERROR of the bias check."""
+        # Word 25 must be 0 (expected_status), word 26 must not exceed the job's capped
+        # queries in the model, and word 27 must not exceed the pages of every query's 27
+        # voxels summed over the queries, which assumes that a page is fetched at most once
+        # for each query that needs it. Where
+        # the host reads PERF_PAGE_FETCH around the job, word 27 must equal its increase.
+        # The exact counts are not checked otherwise, because the specification leaves free
+        # how far the job runs before the bias check, and word 26 is not compared with
+        # PERF_CAPPED, because the specification does not say that both count at one point.
+        job = self.plan.jobs[execution.job]
+        job.compute()
+        build = job.build.model
+        capped = sum(1 for query in job.expected if query.capped)
+        pages = 0
+        if build.slots is not None:
+            for voxel in map(tuple, tm.quantize(job.queries, build.edge)):
+                for dx, dy, dz in tm.OFFSETS:
+                    entry = build.table.find((int(voxel[0]) + dx, int(voxel[1]) + dy,
+                                              int(voxel[2]) + dz))
+                    if entry is not None:
+                        pages += -(-entry["count"] // tm.PAGE_POINTS)
+        words = (int(got[2]), int(got[3]))
+        fetches = self.stats.get(f"{job.name}_PERF_PAGE_FETCH")
+        print(f"INFO {job.name} bias check: word 26 {words[0]} (at most {capped}), word 27 "
+              f"{words[1]} (at most {pages}, PERF_PAGE_FETCH "
+              f"{'not read' if fetches is None else fetches})", flush=True)
+        bad = []
+        if words[0] > capped:
+            bad.append(f"word 26: {words[0]} capped queries, the job has {capped}")
+        if words[1] > pages:
+            bad.append(f"word 27: {words[1]} page fetches, the queries need {pages} pages")
+        if fetches is not None and words[1] != fetches:
+            bad.append(f"word 27: {words[1]} page fetches, PERF_PAGE_FETCH rose by {fetches}")
+        return bad
 
     def check_page_fetch_floor(self, execution, got):
         job = self.plan.jobs[execution.job]

@@ -16,7 +16,7 @@ def status_words(plan, execution):
     if job.kind == "build" and execution.code == tm.OK:
         words[1:4] = [job.count, job.model.voxels, job.model.pages]
     elif job.kind == "build" and execution.code == tm.POOL_FULL:
-        words[2] = job.model.voxels
+        words[2:4] = [job.model.voxels, job.model.pages]
     elif job.kind == "attn" and execution.code == tm.OK:
         words[1] = job.count
         words[2] = sum(1 for q in job.expected if q.capped)
@@ -63,6 +63,7 @@ def run(plan, directory):
     memory = plan.memory()
     for execution in plan.engine.history:
         apply(plan, memory, execution)
+    outcomes = plan.job_outcomes()
     with open(os.path.join(directory, "sim.log"), "w") as log:
         for label, name, value, mask in plan.stats:
             log.write(f"STAT {label} {value}\n")
@@ -70,7 +71,10 @@ def run(plan, directory):
             log.write(f"MARK {job.name}_start 1000\n")
             log.write(f"MARK {job.name}_end {1000 + 12 * job.count}\n")
             if job.kind == "attn":
-                log.write(f"STAT {job.name}_PERF_PAGE_FETCH {len(job.model_pages())}\n")
+                # Fetch nothing in a job that fails, as the status words above say
+                ran = outcomes[job.name] is not None and outcomes[job.name].code == tm.OK
+                fetches = len(job.model_pages()) if ran else 0
+                log.write(f"STAT {job.name}_PERF_PAGE_FETCH {fetches}\n")
                 log.write(f"STAT {job.name}_PERF_MAC_BUSY {10 * job.count}\n")
             else:
                 log.write(f"STAT {job.name}_PERF_INSERT_STALL 0\n")

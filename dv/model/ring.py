@@ -18,6 +18,8 @@ class Execution:
         self.code = tm.OK
         self.status_failed = False
         self.result = None
+        # Which check gave DESC_ERROR: validation or bias
+        self.cause = None
 
 
 class Engine:
@@ -180,6 +182,7 @@ class Engine:
                 self.held = False
                 if code:
                     execution.code = code
+                    execution.cause = "validation"
                 else:
                     self.runner.run(self, execution, words)
 

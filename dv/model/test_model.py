@@ -276,6 +276,51 @@ class RingTests(unittest.TestCase):
                     os.remove(os.path.join(directory, "sim.log"))
                     self.assertEqual(check_case.main([path, "--dir", directory]), 1)
 
+    def test_bias_error_words(self):
+        path = os.path.join(CASES, "ring_invalid.json")
+        from .case import load_case
+        with tempfile.TemporaryDirectory() as directory:
+            with redirect_stdout(io.StringIO()):
+                gen_case.main([path, "--seed", "3", "--out", directory])
+                with open(os.path.join(directory, "gen.json")) as source:
+                    seed = json.load(source)["seed"]
+                plan = Plan(load_case(path), seed)
+                emulate.run(plan, directory)
+                self.assertEqual(check_case.main([path, "--dir", directory]), 0)
+            causes = {e.job: e.cause for e in plan.engine.history}
+            self.assertEqual(causes["bias_nan"], "bias")
+            self.assertEqual(causes["k3"], "validation")
+            self.assertIsNone(causes["ok_limits"])
+
+            # Set status words and the page fetch counter of one job
+            ring = os.path.join(directory, "final_ring.hex")
+            log = os.path.join(directory, "sim.log")
+            original = (Memory.load(ring), open(log).read())
+            slots = {e.job: e.index for e in plan.engine.history}
+
+            def run(job, word, value, fetches=None):
+                memory = Memory.load(ring)
+                address = plan.ring_base + 128 * slots[job] + 4 * word
+                memory.write(address, value.to_bytes(4, "little"))
+                memory.save(ring)
+                if fetches is not None:
+                    with open(log, "w") as text:
+                        text.write(original[1].replace(f"STAT {job}_PERF_PAGE_FETCH 0\n",
+                                                       f"STAT {job}_PERF_PAGE_FETCH {fetches}\n"))
+                with redirect_stdout(io.StringIO()):
+                    status = check_case.main([path, "--dir", directory])
+                original[0].save(ring)
+                with open(log, "w") as text:
+                    text.write(original[1])
+                return status
+
+            self.assertEqual(run("bias_nan", 27, 2, fetches=2), 0)
+            self.assertEqual(run("bias_nan", 27, 2), 1)
+            self.assertEqual(run("bias_nan", 27, 1000, fetches=1000), 1)
+            self.assertEqual(run("bias_nan", 26, 1), 1)
+            self.assertEqual(run("bias_nan", 25, 1), 1)
+            self.assertEqual(run("k3", 27, 1), 1)
+
 
 class CaseFileTests(unittest.TestCase):
     def test_every_case_generates(self):
