@@ -1,3 +1,5 @@
+rtl/common/models/ty_fakeram_model.sv
+rtl/common/models/ty_fakeregfile_model.sv
 rtl/common/models/fakeram7_64x256.sv
 rtl/common/models/fakeram7_128x64.sv
 rtl/common/models/fakeram7_256x256.sv

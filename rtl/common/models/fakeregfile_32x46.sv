@@ -12,57 +12,19 @@ module fakeregfile_32x46 (
     output logic [        46-1:0] rdata_out
 );
 
-  localparam int unsigned WIDTH = 46;
-  localparam int unsigned DEPTH = 32;
-  localparam int unsigned WORDS = (WIDTH + 31) / 32;
-
-  logic [WIDTH-1:0] mem[DEPTH];
-
-`ifdef FORMAL
-  // Left undriven, so the proof may take any word in every cycle
-  logic [WIDTH-1:0] any_word;
-
-  function automatic logic [WIDTH-1:0] undefined_word();
-    return any_word;
-  endfunction
-
-  function automatic logic write_unknown();
-    return 1'b0;
-  endfunction
-`else
-  logic x_probe;
-
-  // Holds x only where the simulator has four states
-  assign x_probe = 1'bx;
-
-  // Unknown in four states, a new random word in two
-  function automatic logic [WIDTH-1:0] undefined_word();
-    logic [WIDTH-1:0] word = '0;
-    if ($isunknown(x_probe)) return 'x;
-    for (int part = 0; part < WORDS; part++) word = WIDTH'({word, $urandom});
-    return word;
-  endfunction
-
-  // A write may have hit an unknown address
-  function automatic logic write_unknown();
-    return wen_in !== 1'b0 && $isunknown({wen_in, waddr_in});
-  endfunction
-`endif
-
-  // Write the bits whose mask bit is set
-  always_ff @(posedge wclk) begin
-    if (write_unknown()) begin
-      for (int word = 0; word < DEPTH; word++) mem[word] <= 'x;
-    end else if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // The macro drives no defined word after a cycle with the read enable low, so a reader must
-  // not expect its read data to hold.
-  always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
-    else rdata_out <= undefined_word();
-  end
+  ty_fakeregfile_model #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .wen_in   (wen_in),
+      .raddr_in (raddr_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
