@@ -208,7 +208,8 @@ Test plan
        several laps of a two-entry ring)
    * - Validation and errors
      - ring_invalid (every invalid descriptor and legal values at the
-       limits), ring_no_table, build_table_full, build_pool_full,
+       limits), ring_invalid_slow (the same with slow reads, so that page
+       fetches come before the bias check fails), ring_no_table, build_table_full, build_pool_full,
        build_bus_errors (one per pass), ring_status_slverr
    * - Abort and resume
      - ring_abort, build_abort_count, build_abort_walk, build_abort_place,
