@@ -137,7 +137,7 @@ module tb_ty_hash;
         if (snap) begin
           for (int a = 0; a < RAM_DEPTH; a++) begin
             ram_copy[RAM][a][LOW+:WIDTH] =
-                u_dut.g_ram[RAM].u_ram.g_macros.g_row[0].g_col[c].u_macro.g_128x64.u_macro.mem[a][WIDTH-1:0];
+                u_dut.g_ram[RAM].u_ram.g_macros.g_row[0].g_col[c].u_macro.g_128x64.u_macro.u_model.mem[a][WIDTH-1:0];
           end
         end
       end
