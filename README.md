@@ -157,6 +157,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Selector, back-to-back 14-block queries | 16 cycles | 14.00 | make test (unit topk) |
 | Hash inserts a cycle: random, one-bank, vertical line in order and 9,000 random distinct voxels | 1 | 1.000 on each | make test (unit hash) |
 | Build count pass at the bus, memory answering in one cycle: 9,000 random distinct voxels and a line of 1,024 | N + 64 cycles (9,064 and 1,088) | 9,024 and 1,052 cycles | make test (build_count_random, build_count_line) |
+| Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0 and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1865f3 | make coverage |
