@@ -35,8 +35,10 @@ section at the end of this file.
   status write-back, halt and resume, done and error interrupts.
 - Build job: arithmetic-shift quantization with an edge exponent of 0 to 15,
   a 16,384-entry hash table of two-choice 4-way buckets with a 16-entry
-  stash, one insert a cycle, contiguous page runs from an allocation walk,
-  slot map and coordinate blocks.
+  stash, banked by coordinate sum and placed by generated row masks so that
+  walls and planes fill it as evenly as random keys, one insert a cycle,
+  contiguous page runs from an allocation walk, slot map and coordinate
+  blocks.
 - Attention job: 27-neighbor expansion with the 256-candidate cap, a
   128-page KV cache with 16 outstanding fills, 16 distance lanes, a bitonic
   top-k selector for k of 8, 16 or 32 that merges one block a cycle,
