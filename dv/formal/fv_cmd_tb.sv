@@ -4,6 +4,7 @@ module fv_cmd_tb;
   import ty_pta_pkg::*;
 
   localparam int unsigned CYCLES = 40000;
+  localparam int unsigned EVENT_DEPTH = 2;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -36,6 +37,8 @@ module fv_cmd_tb;
   int unsigned            answer_wait;
   int unsigned            job_wait;
   logic                   job_running;
+  int unsigned            idle_run;
+  logic                   events_open;
   int unsigned            retired;
   int unsigned            waits;
   int unsigned            errors;
@@ -104,6 +107,8 @@ module fv_cmd_tb;
       answer_wait = 0;
       job_wait    = 0;
       job_running = 1'b0;
+      idle_run    = 0;
+      events_open = 1'b0;
       ctrl        <= '0;
       rd_beat_valid <= 1'b0;
       wr_done     <= 1'b0;
@@ -186,11 +191,22 @@ module fv_cmd_tb;
         end
       end
       if (u_fv.flush) job_running = 1'b0;
+
+      // Job events come from a started job, and after its end only from responses in
+      // flight, at most EVENT_DEPTH cycles into a run of idle cycles of both masters
+      idle_run = (rd_idle && wr_idle) ? idle_run + 1 : 0;
+      if (u_fv.start) events_open = 1'b1;
+      else if (!job_running && idle_run >= EVENT_DEPTH) events_open = 1'b0;
       build_err_code <= ERR_TABLE_FULL;
       wr_idle <= ($urandom % 5) != 0;
       rd_err  <= ($urandom % 2000) == 0;
       wr_err  <= ($urandom % 2000) == 0;
       evt     <= perf_evt_t'($urandom);
+      if (!events_open) begin
+        evt.query_done <= 1'b0;
+        evt.capped     <= 1'b0;
+        evt.page_fetch <= 1'b0;
+      end
     end
     beats_due_q <= beats_due;
   end

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -14,6 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
+# The .sby files read the reduced packages from here, whatever the build folder
+GEN = ROOT / "build" / "formal" / "gen"
 SIM_RUN = ROOT / "tools" / "sim-run"
 
 # Proofs: name, .sby file, task
@@ -189,7 +192,7 @@ def reduce_package():
                 if reduced.count(line) != 1:
                     raise SystemExit(f"cannot reduce {source.name}: '{line}' not found once")
                 reduced = reduced.replace(line, small)
-            gen = BUILD / "gen" / folder
+            gen = GEN / folder
             gen.mkdir(parents=True, exist_ok=True)
             (gen / source.name).write_text(reduced)
             print(f"reduced package written to {(gen / source.name).relative_to(ROOT)}", flush=True)
@@ -200,8 +203,12 @@ def main():
     parser.add_argument("-k", action="append", default=[], help="run checks matching a pattern")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=TIMEOUT)
+    parser.add_argument("--build", default="", help="folder for work and logs, build/formal unless set")
     args = parser.parse_args()
 
+    global BUILD
+    if args.build:
+        BUILD = Path(args.build).resolve()
     BUILD.mkdir(parents=True, exist_ok=True)
     reduce_package()
     pick = lambda n: not args.k or any(re.search(k, n) for k in args.k)
@@ -227,6 +234,9 @@ def main():
     if known:
         print(f"known failures: {len(known)} ({', '.join(known)})")
     print(f"{len(passed)} passed, {len(failed)} failed, {time.time() - begin:.0f} s in all")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} min (user and system, "
+          f"every finished child process)")
     return 1 if failed else 0
 
 
