@@ -2,6 +2,7 @@
 """Run the proofs that close equivalent mutants."""
 
 import argparse
+import resource
 import subprocess
 import sys
 import time
@@ -47,6 +48,8 @@ def main():
         if not passed:
             failed.append(job.stem)
     print(f"{len(jobs) - len(failed)} proved, {len(failed)} not proved")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} min (user and system)")
     return 1 if failed else 0
 
 
