@@ -203,7 +203,7 @@ def relocate(words):
     """Point a unit's generated files into the coverage folder."""
     if not words:
         return words
-    return [w.replace("build/unit/", "build/coverage/unit/") for w in words]
+    return [w.replace("build/unit/", f"{OUT.relative_to(ROOT)}/unit/") for w in words]
 
 
 # Build
@@ -814,7 +814,14 @@ def main():
                         help="wall-clock limit of each run's step in seconds")
     parser.add_argument("--build-timeout", type=int, default=5400,
                         help="wall-clock limit of each testbench build in seconds")
+    parser.add_argument("--out", default="",
+                        help="folder for builds, data and reports, build/coverage unless set")
     args = parser.parse_args()
+
+    global OUT, OBJ, SOURCE
+    if args.out:
+        OUT = Path(args.out).resolve()
+        OBJ, SOURCE = OUT / "obj", OUT / "src"
     timeout = args.timeout
     start = time.monotonic()
     names = tuple(BLOCKS) if args.block == "all" else (args.block,)
