@@ -395,6 +395,9 @@ def main():
         out.write(f"summary: {summary}; {len(left)} left; {elapsed:.0f} s\n")
     print(f"summary: {summary}; {len(left)} left the table; {len(waived)} waived; "
           f"{len(proved)} proved equivalent; {elapsed:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} min (user and system, "
+          f"every finished child process)")
     status = 0
     if errors:
         print(f"{len(errors)} mutants could not be judged")
