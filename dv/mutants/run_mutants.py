@@ -150,10 +150,12 @@ def run_test(test, folder, tag, timeout):
             return "error", f"no unit test named {name}", None
         log = folder / "build" / "unit" / name / "sim.log"
         try:
-            _, passed, reason, _ = runner.run_unit(unit, timeout)
+            _, verdict, reason, _ = runner.run_unit(unit, timeout)
         except subprocess.TimeoutExpired:
             return "timeout", "set-up step timed out", log
-        if passed:
+        if verdict not in ("PASS", "FAIL", "KNOWN-FAIL"):
+            return "error", f"the unit runner gave the verdict {verdict!r}", log
+        if verdict == "PASS":
             return "pass", "", log
         if "time-out" in reason:
             return "timeout", reason, log
