@@ -162,9 +162,9 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0 and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1865f3 | make coverage |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit f1865f3 | make mutants |
-| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit f1865f3 | make formal |
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit aa37cff | make coverage |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit aa37cff | make mutants |
+| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit aa37cff | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.6 ps, layout estimate +2.4 ps, 1,669,147 cells, at commit bd42a49 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit bd42a49 (setup +395.1 ps and hold +22.2 ps at WC, +543.8 ps and +10.7 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
@@ -317,9 +317,9 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
-| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1865f3 | make coverage |
-| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit d40b8f9 | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit d40b8f9 | make mutants |
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit aa37cff | make coverage |
+| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit aa37cff | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 03a3690 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.3 ps (layout estimate +106.4 ps), 84,426 cells, 41,775 um2 with 128 fakeregfile_64x64, at commit 1dd5d4f | make synth UNIT=ty_lhr_top |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 at commit 1dd5d4f, the RTL of cde669c, smallest setup slack +336.5 ps and hold slack +16.6 ps | make pnr-all-lhr |
 | Routed netlists proved equal to their RTL | all 6 | all 6 at commit 1dd5d4f, each through its synthesized netlist | make pnr-all-lhr |
@@ -431,9 +431,9 @@ float64 sampler. The targets are measured from the block's counters.
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
 | Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit d8c5c6d | make test |
-| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commits f1865f3 and d8c5c6d | make coverage |
-| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit d8c5c6d | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent | make mutants |
+| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commit aa37cff | make coverage |
+| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit aa37cff | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 03a3690 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +100.9 ps (layout estimate +15.1 ps), 163,237 cells, 228,562 um2, at commit 025d4c3 | make synth UNIT=ty_fps_top |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8, smallest setup slack +142.6 ps and hold slack +7.0 ps, at commits e427701 and a46fdc5 | make pnr-all-fps |
 | Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist | make pnr-all-fps |
