@@ -521,7 +521,11 @@ after NO_TABLE and after a DESC_ERROR of validation. After a DESC_ERROR of
 the bias check, word 25 is 0 and words 26 and 27 count the capped queries and
 page fetches made before it. Word 25 of a failed build is 0. After
 POOL_FULL, word 26 gives the voxels and word 27 the pages that they need,
-the walk's total over the whole table. The error
+the walk's total over the whole table. After TABLE_FULL, word 26 gives the
+voxels placed before the failing point and word 27 is 0. After BUS_ERROR or
+ABORTED of a build that has started, word 26 gives the voxels in the table
+when the job stopped, and word 27 the walk's total if the walk has ended,
+otherwise 0. The error
 code in ``STATUS`` and ``ERR_INFO`` stays until the next error or a reset.
 
 When the status write itself gets an error response, the engine records
