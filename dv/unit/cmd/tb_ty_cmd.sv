@@ -3,284 +3,29 @@
 module tb_ty_cmd;
   import ty_pta_pkg::*;
 
-  localparam addr_t RING = 40'h01_0000_1000;
+  localparam string TB_NAME = "tb_ty_cmd";
+  localparam int unsigned RUN_LIMIT = 100000;
+  localparam int unsigned VOXELS = 123;
+  localparam int unsigned PAGES = 45;
+  localparam int unsigned STASH_HIGH = 3;
+  localparam int unsigned WRITE_DELAY = 0;
+  localparam int unsigned ACCESS_GAP = 0;
+  localparam int unsigned HEAD_LIMIT = 2000;
+  localparam int unsigned HEAD_GAP = 0;
+  localparam bit OUT_WRITER = 1'b0;
   localparam int unsigned JOB_CYCLES = 30;
 
-  logic i_clk = 1'b0;
-  logic i_rst_n = 1'b0;
-  always #1 i_clk = !i_clk;
+  // Job units
+  perf_evt_t evt;
+  logic      build_done = 1'b0;
+  logic      build_err_valid = 1'b0;
+  error_e    build_err_code = ERR_TABLE_FULL;
+  logic      attn_done = 1'b0;
+  logic      attn_err_valid = 1'b0;
 
-  // Register port
-  logic                           awvalid = 1'b0;
-  logic                           awready;
-  logic       [  LITE_ADDR_W-1:0] awaddr;
-  logic                           wvalid = 1'b0;
-  logic                           wready;
-  logic       [  LITE_DATA_W-1:0] wdata_l;
-  logic       [LITE_DATA_W/8-1:0] wstrb_l;
-  logic                           bvalid_l;
-  logic                           bready_l = 1'b1;
-  logic       [              1:0] bresp_l;
-  logic                           arvalid_l = 1'b0;
-  logic                           arready_l;
-  logic       [  LITE_ADDR_W-1:0] araddr_l;
-  logic                           rvalid_l;
-  logic                           rready_l = 1'b1;
-  logic       [  LITE_DATA_W-1:0] rdata_l;
-  logic       [              1:0] rresp_l;
-  logic                           irq;
-
-  ring_ctrl_t                     ring_ctrl;
-  ring_stat_t                     ring_stat;
-  job_cfg_t                       cfg;
-  perf_evt_t                      evt;
-  logic                           build_start;
-  logic                           attn_start;
-  logic                           flush;
-  logic                           build_done = 1'b0;
-  logic                           build_err_valid = 1'b0;
-  error_e                         build_err_code = ERR_TABLE_FULL;
-  logic                           attn_done = 1'b0;
-  logic                           attn_err_valid = 1'b0;
-
-  logic       [   RD_CLIENTS-1:0] rd_req_valid;
-  logic       [   RD_CLIENTS-1:0] rd_req_ready;
-  rd_req_t    [   RD_CLIENTS-1:0] rd_req;
-  logic       [   RD_CLIENTS-1:0] rd_beat_valid;
-  rd_beat_t                       rd_beat;
-  logic                           rd_idle;
-  logic                           rd_err;
-  logic       [   WR_CLIENTS-1:0] wr_req_valid;
-  logic       [   WR_CLIENTS-1:0] wr_req_ready;
-  wr_req_t    [   WR_CLIENTS-1:0] wr_req;
-  logic       [   WR_CLIENTS-1:0] wr_beat_valid;
-  logic       [   WR_CLIENTS-1:0] wr_beat_ready;
-  wr_beat_t   [   WR_CLIENTS-1:0] wr_beat;
-  logic       [   WR_CLIENTS-1:0] wr_done;
-  logic       [   WR_CLIENTS-1:0] wr_done_err;
-  logic                           wr_idle;
-  logic                           wr_err;
-
-  logic                           arvalid;
-  logic                           arready = 1'b1;
-  logic       [     AXI_ID_W-1:0] arid;
-  logic       [   AXI_ADDR_W-1:0] araddr;
-  logic       [              7:0] arlen;
-  logic                           rvalid = 1'b0;
-  logic       [     AXI_ID_W-1:0] rid;
-  logic       [   AXI_DATA_W-1:0] rdata;
-  logic       [              1:0] rresp;
-  logic                           rlast;
-  logic                           awvalid_m;
-  logic                           awready_m = 1'b1;
-  logic       [     AXI_ID_W-1:0] awid;
-  logic       [   AXI_ADDR_W-1:0] awaddr_m;
-  logic       [              7:0] awlen;
-  logic                           wvalid_m;
-  logic                           wready_m = 1'b1;
-  logic       [   AXI_DATA_W-1:0] wdata_m;
-  logic       [   AXI_STRB_W-1:0] wstrb_m;
-  logic                           wlast_m;
-  logic                           bvalid_m = 1'b0;
-  logic       [     AXI_ID_W-1:0] bid_m;
-  logic       [              1:0] bresp_m;
-
-  // Only the command client is used; the other clients stay idle
-  assign rd_req_valid[RD_CLIENTS-1:1]  = '0;
-  assign rd_req[RD_CLIENTS-1:1]        = '0;
-  assign wr_req_valid[WR_CLIENTS-1:1]  = '0;
-  assign wr_req[WR_CLIENTS-1:1]        = '0;
-  assign wr_beat_valid[WR_CLIENTS-1:1] = '0;
-  assign wr_beat[WR_CLIENTS-1:1]       = '0;
-
-  ty_regs u_regs (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_s_axil_awvalid(awvalid),
-    .o_s_axil_awready(awready),
-    .i_s_axil_awaddr (awaddr),
-    .i_s_axil_wvalid (wvalid),
-    .o_s_axil_wready (wready),
-    .i_s_axil_wdata  (wdata_l),
-    .i_s_axil_wstrb  (wstrb_l),
-    .o_s_axil_bvalid (bvalid_l),
-    .i_s_axil_bready (bready_l),
-    .o_s_axil_bresp  (bresp_l),
-    .i_s_axil_arvalid(arvalid_l),
-    .o_s_axil_arready(arready_l),
-    .i_s_axil_araddr (araddr_l),
-    .o_s_axil_rvalid (rvalid_l),
-    .i_s_axil_rready (rready_l),
-    .o_s_axil_rdata  (rdata_l),
-    .o_s_axil_rresp  (rresp_l),
-    .o_ctrl          (ring_ctrl),
-    .i_stat          (ring_stat),
-    .i_evt           (evt),
-    .i_occupancy     (OCCUPANCY_W'(123)),
-    .i_stash_high    (5'd3),
-    .o_irq           (irq)
-  );
-
-  ty_cmd u_cmd (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_ctrl           (ring_ctrl),
-    .o_stat           (ring_stat),
-    .o_rd_req_valid   (rd_req_valid[RD_CMD]),
-    .i_rd_req_ready   (rd_req_ready[RD_CMD]),
-    .o_rd_req         (rd_req[RD_CMD]),
-    .i_rd_beat_valid  (rd_beat_valid[RD_CMD]),
-    .i_rd_beat        (rd_beat),
-    .o_wr_req_valid   (wr_req_valid[WR_STATUS]),
-    .i_wr_req_ready   (wr_req_ready[WR_STATUS]),
-    .o_wr_req         (wr_req[WR_STATUS]),
-    .o_wr_beat_valid  (wr_beat_valid[WR_STATUS]),
-    .i_wr_beat_ready  (wr_beat_ready[WR_STATUS]),
-    .o_wr_beat        (wr_beat[WR_STATUS]),
-    .i_wr_done        (wr_done[WR_STATUS]),
-    .i_wr_done_err    (wr_done_err[WR_STATUS]),
-    .o_cfg            (cfg),
-    .o_build_start    (build_start),
-    .o_attn_start     (attn_start),
-    .o_flush          (flush),
-    .i_build_done     (build_done),
-    .i_build_err_valid(build_err_valid),
-    .i_build_err_code (build_err_code),
-    .i_build_voxels   (OCCUPANCY_W'(123)),
-    .i_build_pages    (17'd45),
-    .i_attn_done      (attn_done),
-    .i_attn_err_valid (attn_err_valid),
-    .i_rd_idle        (rd_idle),
-    .i_wr_idle        (wr_idle),
-    .i_rd_err         (rd_err),
-    .i_wr_err         (wr_err),
-    .i_evt            (evt)
-  );
-
-  ty_axi_rd u_axi_rd (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_flush        (flush),
-    .i_req_valid    (rd_req_valid),
-    .o_req_ready    (rd_req_ready),
-    .i_req          (rd_req),
-    .o_beat_valid   (rd_beat_valid),
-    .o_beat         (rd_beat),
-    .o_idle         (rd_idle),
-    .o_err          (rd_err),
-    .o_m_axi_arvalid(arvalid),
-    .i_m_axi_arready(arready),
-    .o_m_axi_arid   (arid),
-    .o_m_axi_araddr (araddr),
-    .o_m_axi_arlen  (arlen),
-    .o_m_axi_arsize (),
-    .o_m_axi_arburst(),
-    .i_m_axi_rvalid (rvalid),
-    .o_m_axi_rready (),
-    .i_m_axi_rid    (rid),
-    .i_m_axi_rdata  (rdata),
-    .i_m_axi_rresp  (rresp),
-    .i_m_axi_rlast  (rlast)
-  );
-
-  ty_axi_wr u_axi_wr (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_flush        (flush),
-    .i_req_valid    (wr_req_valid),
-    .o_req_ready    (wr_req_ready),
-    .i_req          (wr_req),
-    .i_beat_valid   (wr_beat_valid),
-    .o_beat_ready   (wr_beat_ready),
-    .i_beat         (wr_beat),
-    .o_done         (wr_done),
-    .o_done_err     (wr_done_err),
-    .o_pending      (),
-    .o_idle         (wr_idle),
-    .o_err          (wr_err),
-    .o_m_axi_awvalid(awvalid_m),
-    .i_m_axi_awready(awready_m),
-    .o_m_axi_awid   (awid),
-    .o_m_axi_awaddr (awaddr_m),
-    .o_m_axi_awlen  (awlen),
-    .o_m_axi_awsize (),
-    .o_m_axi_awburst(),
-    .o_m_axi_wvalid (wvalid_m),
-    .i_m_axi_wready (wready_m),
-    .o_m_axi_wdata  (wdata_m),
-    .o_m_axi_wstrb  (wstrb_m),
-    .o_m_axi_wlast  (wlast_m),
-    .i_m_axi_bvalid (bvalid_m),
-    .o_m_axi_bready (),
-    .i_m_axi_bid    (bid_m),
-    .i_m_axi_bresp  (bresp_m)
-  );
-
-  int unsigned errors = 0;
-
-  task automatic fail(string msg);
-    errors++;
-    $error("%s", msg);
-  endtask
-
-  // ---------------------------------------------------------------- memory
-  beat_t mem[addr_t];
-  addr_t bad_read = '1;
-  addr_t bad_write = '1;
-  addr_t rd_addr_q[$];
-  int    rd_left_q[$];
-  int    rd_due_q[$];
-  addr_t wr_addr_q[$];
-  int    rd_delay = 0;
-  int    cycle = 0;
-
-  always @(posedge i_clk) cycle <= cycle + 1;
-
-  function automatic beat_t mem_beat(addr_t addr);
-    return mem.exists(addr) ? mem[addr] : '0;
-  endfunction
-
-  always @(posedge i_clk) begin
-    rvalid   <= 1'b0;
-    bvalid_m <= 1'b0;
-    if (arvalid && arready) begin
-      rd_addr_q.push_back(araddr);
-      rd_left_q.push_back(int'(arlen));
-      rd_due_q.push_back(cycle + rd_delay);
-    end
-    if (rd_addr_q.size() != 0 && rd_due_q[0] <= cycle) begin
-      rvalid <= 1'b1;
-      rid    <= '0;
-      rdata  <= mem_beat(rd_addr_q[0]);
-      rresp  <= (rd_addr_q[0] == bad_read) ? 2'b10 : 2'b00;
-      rlast  <= (rd_left_q[0] == 0);
-      if (rd_left_q[0] == 0) begin
-        void'(rd_addr_q.pop_front());
-        void'(rd_left_q.pop_front());
-        void'(rd_due_q.pop_front());
-      end else begin
-        rd_addr_q[0] += 32;
-        rd_left_q[0]--;
-      end
-    end
-    if (awvalid_m && awready_m) wr_addr_q.push_back(awaddr_m);
-    if (wvalid_m && wready_m) begin
-      if (wr_addr_q.size() == 0) begin
-        fail("W before AW");
-      end else begin
-        if (wstrb_m != '1) fail("status strobes");
-        check_flush_for_status(wr_addr_q[0], wdata_m[7:0]);
-        mem[wr_addr_q[0]] = wdata_m;
-        bvalid_m <= 1'b1;
-        bid_m    <= awid;
-        bresp_m  <= (wr_addr_q[0] == bad_write) ? 2'b10 : 2'b00;
-        void'(wr_addr_q.pop_front());
-      end
-    end
-  end
+  `include "tb_ty_cmd_harness.svh"
 
   // ---------------------------------------------------------------- stub units
-  int unsigned records = 0;
   always @(posedge i_clk) begin
     build_done <= 1'b0;
     attn_done  <= 1'b0;
@@ -300,42 +45,6 @@ module tb_ty_cmd;
     end else begin
       build_done <= 1'b1;
     end
-  endtask
-
-  // ---------------------------------------------------------------- register access
-  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    awvalid <= 1'b1;
-    awaddr  <= addr;
-    wvalid  <= 1'b1;
-    wdata_l <= data;
-    wstrb_l <= strb;
-    @(posedge i_clk);
-    while (awvalid || wvalid) begin
-      if (awready) awvalid <= 1'b0;
-      if (wready) wvalid <= 1'b0;
-      @(posedge i_clk);
-    end
-    while (!bvalid_l) @(posedge i_clk);
-  endtask
-
-  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
-    arvalid_l <= 1'b1;
-    araddr_l  <= addr;
-    @(posedge i_clk);
-    while (!arready_l) @(posedge i_clk);
-    arvalid_l <= 1'b0;
-    @(posedge i_clk);
-    while (!rvalid_l) @(posedge i_clk);
-    data = rdata_l;
-    resp = rresp_l;
-  endtask
-
-  task automatic expect_reg(logic [11:0] addr, logic [31:0] value, string what);
-    logic [31:0] data;
-    logic [ 1:0] resp;
-    reg_read(addr, data, resp);
-    if (data !== value || resp !== 2'b00)
-      fail($sformatf("%s: read %h resp %0d, expected %h", what, data, resp, value));
   endtask
 
   // ---------------------------------------------------------------- register port checks
@@ -470,14 +179,6 @@ module tb_ty_cmd;
   endtask
 
   // ---------------------------------------------------------------- descriptors
-  function automatic addr_t desc_addr(int unsigned index);
-    return RING + addr_t'(128 * index);
-  endfunction
-
-  task automatic put_desc(int unsigned index, logic [23:0][31:0] words);
-    for (int b = 0; b < 4; b++) mem[desc_addr(index)+addr_t'(32*b)] = (b < 3) ? words[8*b+:8] : '0;
-  endtask
-
   function automatic logic [23:0][31:0] build_desc(bit irq, bit wait_flag);
     logic [23:0][31:0] w = '0;
     w[0]  = 32'(OP_BUILD) | (32'(irq) << 8) | (32'(wait_flag) << 9);
@@ -514,17 +215,6 @@ module tb_ty_cmd;
     if (s[255:160] != 0) fail($sformatf("%s: words 29 to 31 not zero", what));
   endtask
 
-  task automatic wait_head(logic [31:0] head);
-    int unsigned waited = 0;
-    while (ring_stat.head != head) begin
-      @(posedge i_clk);
-      if (++waited > 2000) begin
-        fail($sformatf("head did not reach %0d", head));
-        return;
-      end
-    end
-  endtask
-
   // Start a job stub on each start pulse
   always @(posedge i_clk) begin
     if (build_start)
@@ -559,8 +249,12 @@ module tb_ty_cmd;
     end
   end
 
-  // Every status write of a failed job follows exactly one flush, and an OK job has none
-  task automatic check_flush_for_status(addr_t addr, logic [7:0] code);
+  // Check the strobes of every status beat. Every status write of a failed job follows
+  // exactly one flush, and an OK job has none.
+  task automatic observe_write(addr_t addr, logic [AXI_ID_W-1:0] id, bit last);
+    logic [7:0] code;
+    code = wdata_m[7:0];
+    if (wstrb_m != '1) fail("status strobes");
     if (flush) fail("status written during a flush");
     if (code != 8'(ERR_NONE)) flush_faults++;
     if (flush_pulses != ((code != 8'(ERR_NONE)) ? 1 : 0))
@@ -570,18 +264,14 @@ module tb_ty_cmd;
 
   initial begin
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] busy_cycles;
     logic [31:0] queries;
     logic [31:0] fetches;
     logic [31:0] capped;
-    int unsigned seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     $display("tb_ty_cmd: reset and register map");
-    repeat (3) @(posedge i_clk);
-    i_rst_n <= 1'b1;
-    @(posedge i_clk);
+    start_test();
     expect_reg(12'h000, 32'h5459_0100, "ID");
     expect_reg(12'h004, 32'h3, "CONFIG");
     reg_read(12'h038, data, resp);
@@ -823,16 +513,7 @@ module tb_ty_cmd;
     @(posedge i_clk);
     if (!rvalid_l || rdata_l !== 32'h0) fail("first read after reset");
 
-    repeat (10) @(posedge i_clk);
-    if (errors == 0) $display("tb_ty_cmd: PASS");
-    else $error("tb_ty_cmd: FAIL with %0d errors", errors);
-    $finish;
-  end
-
-  initial begin
-    #200000;
-    $error("tb_ty_cmd: watchdog");
-    $finish;
+    end_test();
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit/cmd
 rtl/pkg/ty_pta_pkg.sv
 rtl/common/ty_fifo.sv
 rtl/common/ty_skid.sv
