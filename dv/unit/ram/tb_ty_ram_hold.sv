@@ -10,29 +10,33 @@ module tb_ty_ram_hold;
   int unsigned errors = 0;
 
   // Single-port wrappers: rows of 256x32 macros, and one 256x256 macro
-  tb_hold_sp #(
-    .DATA_W(81),
-    .DEPTH (1000)
+  tb_hold_ram #(
+    .TWO_PORT(1'b0),
+    .DATA_W  (81),
+    .DEPTH   (1000)
   ) u_sp_rows (
     .i_clk(i_clk)
   );
-  tb_hold_sp #(
-    .DATA_W(256),
-    .DEPTH (256)
+  tb_hold_ram #(
+    .TWO_PORT(1'b0),
+    .DATA_W  (256),
+    .DEPTH   (256)
   ) u_sp_wide (
     .i_clk(i_clk)
   );
 
   // Two-port wrappers: rows of 64x64 register files, and columns of 32x46
-  tb_hold_2p #(
-    .DATA_W(100),
-    .DEPTH (200)
+  tb_hold_ram #(
+    .TWO_PORT(1'b1),
+    .DATA_W  (100),
+    .DEPTH   (200)
   ) u_2p_rows (
     .i_clk(i_clk)
   );
-  tb_hold_2p #(
-    .DATA_W(160),
-    .DEPTH (32)
+  tb_hold_ram #(
+    .TWO_PORT(1'b1),
+    .DATA_W  (160),
+    .DEPTH   (32)
   ) u_2p_cols (
     .i_clk(i_clk)
   );
@@ -70,19 +74,28 @@ typedef enum logic [1:0] {
   PHASE_MIXED
 } tb_hold_phase_e;
 
-module tb_hold_sp #(
-  parameter  int unsigned DATA_W = 32,
-  parameter  int unsigned DEPTH  = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+// One wrapper, ty_ram_sp or ty_ram_2p, against a reference array
+module tb_hold_ram #(
+  parameter  bit          TWO_PORT = 1'b0,
+  parameter  int unsigned DATA_W   = 32,
+  parameter  int unsigned DEPTH    = 256,
+  localparam int unsigned ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic i_clk
 );
 
   localparam int unsigned WORDS = (DATA_W + 31) / 32;
 
+  // Single-port controls
   logic                        en = 1'b0;
-  logic                        we = 1'b0;
   logic           [ADDR_W-1:0] addr = '0;
+
+  // Two-port controls
+  logic                        re = 1'b0;
+  logic           [ADDR_W-1:0] raddr = '0;
+  logic           [ADDR_W-1:0] waddr = '0;
+
+  logic                        we = 1'b0;
   logic           [DATA_W-1:0] wdata = '0;
   logic           [DATA_W-1:0] rdata;
 
@@ -101,17 +114,32 @@ module tb_hold_sp #(
   int unsigned                 idle_checks = 0;
   int unsigned                 write_checks = 0;
 
-  ty_ram_sp #(
-    .DATA_W(DATA_W),
-    .DEPTH (DEPTH)
-  ) u_dut (
-    .i_clk  (i_clk),
-    .i_en   (en),
-    .i_we   (we),
-    .i_addr (addr),
-    .i_wdata(wdata),
-    .o_rdata(rdata)
-  );
+  if (TWO_PORT) begin : g_2p
+    ty_ram_2p #(
+      .DATA_W(DATA_W),
+      .DEPTH (DEPTH)
+    ) u_dut (
+      .i_clk  (i_clk),
+      .i_we   (we),
+      .i_waddr(waddr),
+      .i_wdata(wdata),
+      .i_re   (re),
+      .i_raddr(raddr),
+      .o_rdata(rdata)
+    );
+  end else begin : g_sp
+    ty_ram_sp #(
+      .DATA_W(DATA_W),
+      .DEPTH (DEPTH)
+    ) u_dut (
+      .i_clk  (i_clk),
+      .i_en   (en),
+      .i_we   (we),
+      .i_addr (addr),
+      .i_wdata(wdata),
+      .o_rdata(rdata)
+    );
+  end
 
   function automatic logic [DATA_W-1:0] random_word();
     logic [WORDS*32-1:0] bits;
@@ -125,39 +153,17 @@ module tb_hold_sp #(
     return pick;
   endfunction
 
-  // Check the word of the last read in every cycle until the next read
-  always @(posedge i_clk) begin
-    cycle <= cycle + 1;
-    if (expect_known) begin
-      if (rdata !== expect_data) begin
-        errors++;
-        if (errors <= 10)
-          $error(
-            "%m: cycle %0d, read %0d of word %0d: %h, expected %h (%s)",
-            cycle,
-            reads,
-            last_read,
-            rdata,
-            expect_data,
-            after_read ? "read cycle before" : after_write ? "after a write" : "after idle"
-          );
-      end
-      if (!after_read && after_write) write_checks++;
-      else if (!after_read) idle_checks++;
+  // Pick a new phase when the last one has run out
+  task automatic next_phase();
+    if (phase_left == 0) begin
+      phase      = tb_hold_phase_e'($urandom % 4);
+      phase_left = 1 + $urandom % 6;
     end
+    phase_left--;
+  endtask
 
-    // Score this cycle's operation
-    after_read  <= en && !we;
-    after_write <= en && we ? 1'b1 : (en && !we) ? 1'b0 : after_write;
-    if (en && !we) begin
-      expect_known <= 1'b1;
-      expect_data  <= model[addr];
-      last_read    <= addr;
-      reads++;
-    end
-    if (en && we) model[addr] = wdata;
-
-    // Drive the next operation: fill every word first, then run the phases
+  // Drive the single port: fill every word first, then run the phases
+  task automatic drive_single_port();
     if (filled < DEPTH) begin
       en    <= 1'b1;
       we    <= 1'b1;
@@ -165,11 +171,7 @@ module tb_hold_sp #(
       wdata <= random_word();
       filled++;
     end else begin
-      if (phase_left == 0) begin
-        phase      = tb_hold_phase_e'($urandom % 4);
-        phase_left = 1 + $urandom % 6;
-      end
-      phase_left--;
+      next_phase();
       wdata <= random_word();
       case (phase)
         PHASE_READ: begin
@@ -194,106 +196,11 @@ module tb_hold_sp #(
         end
       endcase
     end
-  end
-
-  task automatic report();
-    $display("%m: %0d reads, %0d checks after idle cycles, %0d after writes, %0d errors", reads,
-             idle_checks, write_checks, errors);
   endtask
 
-endmodule
-
-module tb_hold_2p #(
-  parameter  int unsigned DATA_W = 32,
-  parameter  int unsigned DEPTH  = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
-) (
-  input logic i_clk
-);
-
-  localparam int unsigned WORDS = (DATA_W + 31) / 32;
-
-  logic                        we = 1'b0;
-  logic           [ADDR_W-1:0] waddr = '0;
-  logic           [DATA_W-1:0] wdata = '0;
-  logic                        re = 1'b0;
-  logic           [ADDR_W-1:0] raddr = '0;
-  logic           [DATA_W-1:0] rdata;
-
-  logic           [DATA_W-1:0] model               [DEPTH];
-  logic           [ADDR_W-1:0] last_read = '0;
-  logic           [DATA_W-1:0] expect_data;
-  bit                          expect_known = 1'b0;
-  bit                          after_read = 1'b0;
-  bit                          after_write = 1'b0;
-  tb_hold_phase_e              phase = PHASE_READ;
-  int unsigned                 phase_left = 0;
-  int unsigned                 filled = 0;
-  int unsigned                 cycle = 0;
-  int unsigned                 errors = 0;
-  int unsigned                 reads = 0;
-  int unsigned                 idle_checks = 0;
-  int unsigned                 write_checks = 0;
-
-  ty_ram_2p #(
-    .DATA_W(DATA_W),
-    .DEPTH (DEPTH)
-  ) u_dut (
-    .i_clk  (i_clk),
-    .i_we   (we),
-    .i_waddr(waddr),
-    .i_wdata(wdata),
-    .i_re   (re),
-    .i_raddr(raddr),
-    .o_rdata(rdata)
-  );
-
-  function automatic logic [DATA_W-1:0] random_word();
-    logic [WORDS*32-1:0] bits;
-    for (int word = 0; word < WORDS; word++) bits[word*32+:32] = $urandom;
-    return DATA_W'(bits);
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] other_addr(logic [ADDR_W-1:0] avoid);
-    logic [ADDR_W-1:0] pick;
-    do pick = ADDR_W'($urandom % DEPTH); while (pick == avoid);
-    return pick;
-  endfunction
-
-  // Check the word of the last read in every cycle until the next read
-  always @(posedge i_clk) begin
+  // Drive both ports: fill every word first, then run the phases
+  task automatic drive_two_port();
     logic [ADDR_W-1:0] next_raddr;
-    cycle <= cycle + 1;
-    if (expect_known) begin
-      if (rdata !== expect_data) begin
-        errors++;
-        if (errors <= 10)
-          $error(
-            "%m: cycle %0d, read %0d of word %0d: %h, expected %h (%s)",
-            cycle,
-            reads,
-            last_read,
-            rdata,
-            expect_data,
-            after_read ? "read cycle before" : after_write ? "after a write" : "after idle"
-          );
-      end
-      if (!after_read && after_write) write_checks++;
-      else if (!after_read) idle_checks++;
-    end
-
-    // Score this cycle's operations, the read before the write
-    after_read  <= re;
-    after_write <= re ? 1'b0 : we ? 1'b1 : after_write;
-    if (re) begin
-      expect_known <= 1'b1;
-      expect_data  <= model[raddr];
-      last_read    <= raddr;
-      reads++;
-    end
-    if (we) model[waddr] = wdata;
-
-    // Drive the next operations: fill every word first, then run the phases
     if (filled < DEPTH) begin
       we    <= 1'b1;
       waddr <= ADDR_W'(filled);
@@ -301,11 +208,7 @@ module tb_hold_2p #(
       re    <= 1'b0;
       filled++;
     end else begin
-      if (phase_left == 0) begin
-        phase      = tb_hold_phase_e'($urandom % 4);
-        phase_left = 1 + $urandom % 6;
-      end
-      phase_left--;
+      next_phase();
       next_raddr = ADDR_W'($urandom % DEPTH);
       wdata <= random_word();
       raddr <= next_raddr;
@@ -331,6 +234,51 @@ module tb_hold_2p #(
         end
       endcase
     end
+  endtask
+
+  // Check the word of the last read in every cycle until the next read
+  always @(posedge i_clk) begin
+    logic              read;
+    logic              write;
+    logic [ADDR_W-1:0] read_addr;
+    logic [ADDR_W-1:0] write_addr;
+    cycle <= cycle + 1;
+    if (expect_known) begin
+      if (rdata !== expect_data) begin
+        errors++;
+        if (errors <= 10)
+          $error(
+            "%m: cycle %0d, read %0d of word %0d: %h, expected %h (%s)",
+            cycle,
+            reads,
+            last_read,
+            rdata,
+            expect_data,
+            after_read ? "read cycle before" : after_write ? "after a write" : "after idle"
+          );
+      end
+      if (!after_read && after_write) write_checks++;
+      else if (!after_read) idle_checks++;
+    end
+
+    // Score this cycle's operations, the read before the write
+    read       = TWO_PORT ? re : en && !we;
+    write      = TWO_PORT ? we : en && we;
+    read_addr  = TWO_PORT ? raddr : addr;
+    write_addr = TWO_PORT ? waddr : addr;
+    after_read  <= read;
+    after_write <= read ? 1'b0 : write ? 1'b1 : after_write;
+    if (read) begin
+      expect_known <= 1'b1;
+      expect_data  <= model[read_addr];
+      last_read    <= read_addr;
+      reads++;
+    end
+    if (write) model[write_addr] = wdata;
+
+    // Drive the next operations
+    if (TWO_PORT) drive_two_port();
+    else drive_single_port();
   end
 
   task automatic report();
