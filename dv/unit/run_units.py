@@ -20,6 +20,7 @@ UNITS = [
     ("fifo_ram", "dv/unit/fifo/tb_ty_fifo_ram.f", "tb_ty_fifo_ram", 1, [], None),
     ("fifo_2p", "dv/unit/fifo/tb_ty_fifo_2p.f", "tb_ty_fifo_2p", 1, [], None),
     ("cmd", "dv/unit/cmd/tb_ty_cmd.f", "tb_ty_cmd", 1, [], None),
+    ("cmd_s4", "dv/unit/cmd/tb_ty_cmd.f", "tb_ty_cmd", 4, [], None),
     ("cmd_records", "dv/unit/cmd/tb_ty_cmd_records.f", "tb_ty_cmd_records", 1, [], None),
     ("ram", "dv/unit/ram/tb_ty_ram_sp.f", "tb_ty_ram_sp", 1, [], None),
     ("ram_hold", "dv/unit/ram/tb_ty_ram_hold.f", "tb_ty_ram_hold", 1, [], None),

@@ -215,13 +215,14 @@ module tb_ty_cmd;
     if (s[255:160] != 0) fail($sformatf("%s: words 29 to 31 not zero", what));
   endtask
 
-  // Start a job stub on each start pulse
+  // Start a job stub on each start pulse out of reset. The stubs are held in reset with the
+  // design, whose start outputs show their random start values at the first clock edge.
   always @(posedge i_clk) begin
-    if (build_start)
+    if (i_rst_n && build_start)
       fork
         run_job(1'b0, 0);
       join_none
-    if (attn_start)
+    if (i_rst_n && attn_start)
       fork
         run_job(1'b1, cfg.count);
       join_none

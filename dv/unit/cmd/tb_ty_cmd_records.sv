@@ -97,10 +97,11 @@ module tb_ty_cmd_records;
   int unsigned feed_query = 0;
   int unsigned build_wait = 0;
 
-  // Hand ty_out one record every FEED_GAP cycles; the flush empties the upstream units
+  // Hand ty_out one record every FEED_GAP cycles. The flush empties the upstream units, and
+  // the reset holds the build stub as well.
   always @(posedge i_clk) begin
     build_done <= 1'b0;
-    if (build_start) build_wait = BUILD_CYCLES;
+    if (i_rst_n && build_start) build_wait = BUILD_CYCLES;
     else if (build_wait == 1) build_done <= 1'b1;
     if (build_wait != 0) build_wait--;
 
