@@ -86,7 +86,8 @@ read its inputs prints ``FAIL checker``. A known test that passes every check
 is reported as KNOWN-PASS and fails the run, as does a named line that passes
 while the others fail. The known-issues list must hold a true line and a
 reason for each issue, so the change that fixes a test also removes or
-narrows its listing.
+narrows its listing. The tests listed as known failures, and why they fail,
+are given in the Known issues of the README.
 
 Unit tests list known failures in the ``KNOWN`` table of
 ``dv/unit/run_units.py``, with the start of each ``FAIL`` line the testbench
@@ -109,11 +110,10 @@ the design from unknown values instead. The coverage run also starts from
 random values drawn from each test's seed, in the testbench as well as in the
 design.
 
-The random start was checked with a probe bound into the top-level testbench
-for one run each of seeds 26 and 27. It printed the unreset register
-``u_out.scale_exp_r`` and word 0 of every RAM at time 1. The two seeds gave
-different values, a second run of seed 26 gave the same values, and a run
-with ``--x-start`` gave unknown values.
+No test of the suite checks the start values themselves. A probe that
+printed the unreset register ``u_out.scale_exp_r`` and word 0 of every RAM
+at time 1 was run once, on seeds 26 and 27, and is not kept in the
+repository.
 
 Control state must be reset, and no logic may depend on a start value. The
 RAM wrappers check that no enabled access has an address out of range, and
@@ -138,12 +138,11 @@ interfaces, and ``o_irq``) is unknown or high in the last reset cycle, or
 unknown in any of the 64 idle cycles after reset. It then reads ``ID`` and
 checks the value.
 
-Both targets passed on the flat netlist of the RTL as last changed in commit
-``78e9fea`` (1,471,253 cells). ``attn_k8_single_page`` ran 19,689 cycles in
-383 s on a shared machine (139 s on a quieter one, on the netlist of
-``ebb3ef8``), and its memory dumps and cycle count equal those of the RTL
-run with the same seed. The reset check took 8 s. Only this one test has run
-on a netlist, and no netlist has run with timing.
+The last runs of both targets are given in the Results section of
+Synthesis and layout. They were made on netlists of RTL from before the RAM
+wrappers held their read data, and neither target has run on the current
+RTL. Only ``attn_k8_single_page`` has run on a netlist, and no netlist has
+run with timing.
 
 Checks
 ------
@@ -202,7 +201,9 @@ Test plan
    * - Feature
      - Tests
    * - Descriptor ring
-     - ring_multi, ring_doorbell, ring_regs, ring_enable
+     - ring_multi, ring_doorbell, ring_regs, ring_enable, ring_perf_clear
+       (PERF_CLEAR zeroes every performance counter, and the other CTRL
+       bits leave them counting)
    * - WAIT barrier
      - ring_wait (release before and after the fetch, two in a row, over
        several laps of a two-entry ring)
@@ -232,7 +233,9 @@ Test plan
    * - Build job
      - build_sweep, build_ground, build_boxes, build_cluster (above 4 GiB),
        build_edges (every edge exponent and the limit coordinates),
-       build_hash_stash, build_insert_rate, build_large
+       build_hash_stash, build_insert_rate, build_large, build_sweep_slow
+       (the sweep with slow, out-of-order reads and backpressure on every
+       channel)
    * - Attention job
      - attn_k8_single_page, attn_k8_slow, attn_k16, attn_k32, attn_shapes,
        attn_isolated, attn_equal, attn_grid_edge, attn_cap, attn_dominant,
@@ -278,8 +281,8 @@ Test plan
      - build_random_half: 8,192 random distinct voxels place word for word
    * - Build job, Passes: one insert a cycle
      - build_count_line: the count pass of a vertical line of 1,024 voxels
-       (0, 0, z) at edge exponent 0, memory answering in one cycle, takes at
-       most N + 64 cycles at the bus
+       (0, 0, z) at edge exponent 0, memory answering in one cycle, within
+       the count pass budget of Target measurements
    * - Build job, Passes: one insert a cycle
      - build_count_random: the same on 9,000 random distinct voxels
    * - Status words and PERF_QUERIES of an attention job
@@ -462,7 +465,9 @@ reference written from the specification.
        while records are in flight. Status word 25 and the rise of
        PERF_QUERIES must equal the record responses that the memory sent
    * - RAM wrapper, RAM FIFO
-     - Macro tiling against a reference array, ordering under random rates
+     - Macro tiling against a reference array, ordering under random rates.
+       ram_hold checks that single-port and two-port wrappers over the
+       macro models hold their read data through idle cycles and writes
 
 Formal
 ------
@@ -474,7 +479,7 @@ wraps one unit, drives it from free inputs and keeps its own reference of
 what the unit must do. Every property is also written as concurrent SVA, and
 a harness testbench runs it in the simulator under random legal traffic,
 which also checks the proof's assumptions against that traffic.
-``dv/formal/README.rst`` lists each property, its meaning and its
+The Formal proofs guide lists each property, its meaning and its
 assumptions.
 
 You run the proofs and the harness simulations with ``make formal``. A
@@ -545,10 +550,8 @@ the write master's counting proof.
 The properties of the AXI4-Lite slave also run in every top-level test of
 the three blocks, because their top-level testbenches bind
 ``dv/common/tb_axil_props.sv`` to every instance of ``ty_axil_slave``.
-With them bound, ``ring_doorbell``, ``ring_regs`` and ``ring_reset_write``
-passed, and with the slave's AW address not held (A02 of
-``dv/mutants/axil_faults.txt``) ``ring_regs`` failed on ``p_write_due`` and
-``s_write_due``. The rest of the suite has not been run with them.
+With the slave's AW address not held (A02 of ``dv/mutants/axil_faults.txt``),
+``ring_regs`` failed on ``p_write_due`` and ``s_write_due``.
 
 The write master's ordering and W-channel proofs are bounded because neither
 PDR nor k-induction with invariants on its buffer layout finished within the
