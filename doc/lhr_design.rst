@@ -210,37 +210,8 @@ fields of ``cnt_evt_t`` and leaves the rest zero, so the top ORs them, and an
 assertion checks that no two units drive one bit in the same cycle. The
 AXI4-Lite protection inputs and ``i_m_axi_bid`` are not used.
 
-.. list-table:: Synthesis at the slow corner, 2,604 ps period
-   :header-rows: 1
-   :widths: 20 15 40 25
-
-   * - Unit
-     - Worst slack
-     - Worst path
-     - Command
-   * - ``ty_lhr_regs``
-     - 226 ps
-     - Counter increment to a counter
-     - ``make synth UNIT=ty_lhr_regs``
-   * - ``ty_lhr_wr``
-     - 214 ps
-     - ``RING_SIZE`` to the AW address
-     - ``make synth UNIT=ty_lhr_wr``
-   * - ``ty_lhr_top``
-     - 4.3 ps
-     - Ranging side data to the high part of z (``u_range.u_coord.side_r``
-       to ``z_hi_r``, 36 levels)
-     - ``make synth UNIT=ty_lhr_top``
-
-The whole block, synthesized at commit 1dd5d4f, takes 84,426 cells and
-41,775 um2 with 128 ``fakeregfile_64x64`` macros, and no path misses the
-clock. Its worst path before repair leaves 4.3 ps, and the synthesis
-report's estimate of the layout, which counts the buffers that layout will
-add, leaves 106.4 ps. Which path is worst moves between runs: the run before
-the register files changed shape ended at the weight sum register that the
-four peak lanes share, with 4.4 ps. Every unit of the block was laid out at
-the same commit with positive setup and hold slack at both corners, as the
-synthesis and layout guide gives.
+The synthesis figures of the whole block and the layout figures of each
+unit are given in the Results section of Synthesis and layout.
 
 The testbench in ``dv/lhr/unit/wr`` runs the registers and the writer
 together against a memory with random ready and response delays, on six
@@ -273,7 +244,10 @@ through a second register as increments, one a lane.
      - Step
    * - 0
      - Beat and its judging state registered. ``o_evt_ready`` is
-       ``i_rst_n``, so the port takes a beat in every cycle out of reset
+       ``i_rst_n``, so the port takes a beat in every cycle out of reset.
+       This is a combinational path from an input to an output, which the
+       port budgets leave no time for once layout times the reset, from
+       clock tree synthesis on (Synthesis and layout, Constraints)
    * - 1
      - Gate and bin of each slot, taken, gated or lost, channel totals,
        column open, close or drop, buffer state
@@ -438,8 +412,11 @@ Timing
 
 Both units were synthesized alone at the slow corner with ``make synth
 UNIT=ty_lhr_hist SYNTH_F=rtl/lhr/ty_lhr_hist.f`` and with
-``UNIT=ty_lhr_ingest``. Every port has an input or output delay of 900 ps
-in these runs.
+``UNIT=ty_lhr_ingest``. The figures below were recorded at commit 3d1cd18
+(``ty_lhr_hist``) and f4b6cac (``ty_lhr_ingest``), with an input and output
+delay of 900 ps on every port and before the RAM wrappers held their read
+data. The port budgets are now 1,302 ps (Synthesis and layout,
+Constraints).
 
 .. list-table:: Slow corner, 2,604 ps period
    :header-rows: 1
@@ -451,10 +428,15 @@ in these runs.
    * - ``ty_lhr_hist``
      - 684 ps
      - ``pass_abort`` to ``word_valid``, port to port. The worst internal
-       path (769 ps) runs from the forward select to the RAM write data
+       path (769 ps) ran from the forward select to the RAM write data
    * - ``ty_lhr_ingest``
      - 162 ps
      - ``GATE_START`` through the gate, the taken flag and a channel total
+
+``o_word_valid`` of each lane is ``fifo_valid`` gated by ``i_pass_abort`` in
+the same cycle, so ``ty_lhr_hist`` has a combinational path from an input to
+an output. The port budgets leave no time for such a path (Synthesis and
+layout, Constraints).
 
 Peak detection
 --------------
@@ -655,8 +637,9 @@ stalls on its own.
 Pass time
 ~~~~~~~~~
 
-The architecture allows 4,160 cycles from the histogram's first word to the
-last word taken. With words offered in every cycle and a FIFO with room, the
+The lane is given 4,160 cycles from the histogram's first word to the last
+word taken, the process pass limit of the Tychy-LHR interface specification
+(Column flow). With words offered in every cycle and a FIFO with room, the
 lane needs the times below.
 
 .. list-table:: Pass time of one lane
@@ -703,10 +686,8 @@ taken while halted, and that the lane is quiet in reset and after a stop.
 
 ``python3 dv/lhr/unit/peak/run_peak.py`` runs it on four seeds from a random
 start state. The same testbench also builds and passes in Verilator
-(``verilator --binary --timing``). A Verilator run with line coverage on
-seeds 1 and 2, made by hand and not part of ``make test``, reached every line
-and branch of the unit's four modules but the default arm of the threshold
-state machine, which only a corrupted state can take.
+(``verilator --binary --timing``), and ``make coverage`` measures its line
+and branch coverage with the rest of the block (Coverage, Results).
 
 The configuration copies reach the threshold sequencer two cycles after the
 configuration ports change. Configuration is static while ``ENABLE`` is set,
@@ -716,8 +697,9 @@ Timing
 ~~~~~~
 
 ``make synth UNIT=ty_lhr_peak SYNTH_F=rtl/lhr/ty_lhr_peak.f`` synthesizes
-one lane alone at the slow corner. Every port has an input or output delay
-of 900 ps in this run.
+one lane alone at the slow corner. The figures below were recorded at commit
+502c187, with an input and output delay of 900 ps on every port. The port
+budgets are now 1,302 ps (Synthesis and layout, Constraints).
 
 .. list-table:: Slow corner, 2,604 ps period
    :header-rows: 1
@@ -731,7 +713,7 @@ of 900 ps in this run.
      - The edge sum of three 18-bit products behind its select
 
 The synthesis report's estimate of the layout (wires, clock tree and port
-buffers) leaves 432.3 ps, on the path from the peak test stage to
+buffers) left 432.3 ps, on the path from the peak test stage to
 ``o_word_ready``. The ambient multiply is split in two because as
 one 16 x 11 multiply it left 169 ps.
 
@@ -1024,7 +1006,10 @@ Timing and testbench
 
 ``make synth UNIT=ty_lhr_range SYNTH_F=rtl/lhr/ty_lhr_range.f``
 synthesizes the unit alone at the slow corner (``rtl/lhr/ty_lhr_range.f``
-lists the packages, ``ty_fifo``, ``ty_skid`` and the unit's own files).
+lists the packages, ``ty_fifo``, ``ty_skid`` and the unit's own files). The
+figures below were recorded at commit 8709ef8, with an input and output
+delay of 900 ps on every port. The port budgets are now 1,302 ps (Synthesis
+and layout, Constraints).
 
 .. list-table:: Slow corner, 2,604 ps period
    :header-rows: 1
@@ -1038,12 +1023,10 @@ lists the packages, ``ty_fifo``, ``ty_skid`` and the unit's own files).
      - t to a partial product of t and ``RANGE_SCALE`` (stage 12)
 
 The synthesis report's estimate of the layout (wires, clock tree and port
-buffers) leaves 158.9 ps, on the same path. In the whole block (``make synth
+buffers) left 158.9 ps, on the same path. In the whole block (``make synth
 UNIT=ty_lhr_top``) the estimate's worst ranging path, hz to a partial
-product of x (stage 20), leaves 140.0 ps, and none of the worst paths that
-the estimate lists runs through a segment enable. The first runs missed the
-period on the configuration ports into the multipliers and on a 21 x 12-bit
-product, which led to the copies and the four-way split above.
+product of x (stage 20), left 140.0 ps, and none of the worst paths that
+the estimate listed ran through a segment enable.
 
 The unit testbench (``dv/lhr/unit/range``) computes every record from its
 own reference arithmetic and its own sine values, checks the generated
