@@ -69,7 +69,11 @@ with the check lines it fails and its reason, for example::
    accuracy  accuracy  42 +lat_min=1 +lat_max=10 # known[attn_k16_max_ulp; attn_k32_max_ulp]: REASON
 
 A name in the brackets is the name of one check line: the word after
-``TARGET``, or the text between ``PASS`` or ``FAIL`` and the first colon. The
+``TARGET``, or the text between ``PASS`` or ``FAIL`` and the first colon.
+The Tychy-LHR and Tychy-FPS lists use the same form, but their checkers
+print every failed check other than a target as an ``ERROR`` line with no
+stable name, so only ``TARGET`` lines (the text before ``: measured``) can be
+named there, and any ``ERROR`` line fails the test. The
 runner reports the test as KNOWN-FAIL, which does not fail the run, only when
 all of these hold:
 
@@ -100,13 +104,15 @@ known failures the same way and merges no failed run.
 Start state
 -----------
 
-Every top-level test, unit test and formal harness simulation starts the
-design's flops and memories from random two-state values, drawn from the
-test's own seed, so a failing run repeats exactly. The testbench itself stays
-in four states. The runners name the design modules of each testbench
-(``ty_pta_top`` at the top level), and everything below them starts random.
-Give ``--x-start`` to ``dv/run_tests.py`` or ``dv/unit/run_units.py`` to start
-the design from unknown values instead. The coverage run also starts from
+Every top-level test, unit test and formal harness simulation of the three
+blocks starts the design's flops and memories from random two-state values,
+drawn from the test's own seed, so a failing run repeats exactly. The
+testbench itself stays in four states. The runners name the design modules
+of each testbench (``ty_pta_top``, ``ty_lhr_top`` or ``ty_fps_top`` at the
+top level), and everything below them starts random. Give ``--x-start`` to a
+test runner (``dv/run_tests.py``, ``dv/unit/run_units.py``, or their
+Tychy-LHR and Tychy-FPS forms) to start the design from unknown values
+instead. The coverage run also starts from
 random values drawn from each test's seed, in the testbench as well as in the
 design.
 
