@@ -316,9 +316,8 @@ Running a test
 
 A test is a case file in ``dv/lhr/tests/cases/`` with a seed and a memory
 profile in ``dv/lhr/tests/tests.txt``. ``dv/lhr/run_tests.py`` runs each one
-in three steps, always with the design's flops and memories started from
-random values drawn from the seed (``--random-start ty_lhr_top`` of the
-simulation script):
+in three steps, from the random start state that the Verification
+document's section Start state describes:
 
 #. ``dv/lhr/gen_case.py`` writes a beat file for each run, the host script
    and the model's expected records of every column the beats close.
@@ -338,23 +337,17 @@ You run the suite, a subset or one test with these commands:
    python3 dv/lhr/run_tests.py -k 'scene|target'
    python3 dv/lhr/run_tests.py -k '^ring_full$' --build build/lhr_tests/mine
 
-``make test-lhr-top`` runs the first command. With two jobs on an 8-core
-machine that other work shared, ``time python3 dv/lhr/run_tests.py -j 2``
-took 447 s of wall time and 9.4 minutes of CPU time for the 53 tests, against
-500 s and 6.9 minutes for the 49 tests before ring_meet, clear_length,
-stop_mid_burst, regs_strobes and the cover points were added. The new tests
-took 20, 10, 14 and 14 s of that wall time. The longest test,
-``total_saturate``, takes about 60 s on the shared machine. The runner ends
-with ``N passed, N failed``.
+``make test-lhr-top`` runs the first command. In a clean clone of commit
+e0e679e, on an 8-core machine that other work shared,
+``time python3 dv/lhr/run_tests.py -j 2`` passed all 53 tests in 364 s of
+wall time and 13.0 minutes of CPU time (7.2 in the simulator, 3.1 in the
+checks and 2.7 in case generation). The longest test, ``total_saturate``,
+took 48 s. The runner ends with ``N passed, N failed``.
 
 A line of the test list that ends in ``# known[TARGET; TARGET]: REASON`` is
 a known failure, judged as the Verification document's section Known failures
-describes. Only ``TARGET`` lines can be named here (the text before
-``: measured``), because the checker prints every other failed check as an
-``ERROR`` line with no stable name, and any ``ERROR`` line fails the test. The
-list holds no known failure. ``--x-start``
-starts the design from unknown values instead. Runs of the same test from
-two shells wait for each other, because they share the test's folder.
+describes. The list holds no known failure. Runs of the same test from two
+shells wait for each other, because they share the test's folder.
 
 A case has one or more runs. Each run programs the configuration, clears the
 counters and the interrupt status, sets ``ENABLE``, waits for
@@ -850,7 +843,8 @@ Targets
 -------
 
 Each target test prints its figure against the requirement and fails when it
-misses it. The figures below were measured by ``make test-lhr-top``.
+misses it. The figures below were measured by ``make test-lhr-top`` at
+commit e0e679e.
 
 .. list-table::
    :header-rows: 1
@@ -871,8 +865,8 @@ misses it. The figures below were measured by ``make test-lhr-top``.
      - target_process, target_publish
    * - Publication
      - within 4,160 + 256 cycles of the COLUMN beat
-     - 4,244 cycles at most, as seen by a reader polling ``RING_WR``, with
-       the write response of that record's burst after 4,233
+     - 4,240 cycles at most, as seen by a reader polling ``RING_WR``, with
+       the write response of that record's burst after 4,235
      - target_publish
    * - Clear pass
      - ends within 1,100 cycles
@@ -893,77 +887,12 @@ the write response of its burst, so the true figure lies between the two.
 Coverage
 --------
 
-``python3 dv/coverage/run_coverage.py --block lhr -j 2`` runs every top-level
-test and the unit testbenches under Verilator with line, branch and cover
-point coverage (see ``dv/coverage/README.rst``). Its run on the tree of
-commit ``c436f15`` took 11.6 minutes of wall time and 17.7 minutes of CPU
-time on the shared machine. All 53 top-level and 23 unit runs passed and
-were merged. A run on commit ``9113d33``, before the last changes to the
-cover points, gave the same figures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Unit
-     - Lines
-     - Line %
-     - Branches
-     - Branch %
-   * - hist
-     - 112 / 112
-     - 100.0
-     - 38 / 38
-     - 100.0
-   * - ingest
-     - 136 / 136
-     - 100.0
-     - 46 / 46
-     - 100.0
-   * - peak
-     - 248 / 248
-     - 100.0
-     - 88 / 88
-     - 100.0
-   * - range
-     - 222 / 224
-     - 99.1
-     - 82 / 84
-     - 97.6
-   * - regs
-     - 207 / 212
-     - 97.6
-     - 74 / 74
-     - 100.0
-   * - wr
-     - 123 / 123
-     - 100.0
-     - 48 / 48
-     - 100.0
-   * - Total
-     - 1,048 / 1,055
-     - 99.3
-     - 376 / 378
-     - 99.5
-
-All 38 cover points were hit. ``dv/coverage/lhr_exclusions.txt`` excludes
-one line, the default arm of the threshold sequencer's state machine, whose
-state register is reset and only ever loaded with named states.
-
-The seven points left open are these.
-
-- Lines 106 and 109 of ``ty_lhr_range_coord.sv`` and their two branches are
-  the saturating returns of the coordinate shift. clip saturates x, y and z
-  both ways and checks every such record bit for bit, but Verilator 5.052
-  counts no hit on a ``return`` inside an ``if`` of a function. A ten-line
-  module that took such a return seven times showed a count of 0 for it.
-- Lines 173 to 175 of ``ty_lhr_regs.sv`` are the returns of the function
-  that tells configuration addresses apart, which config_enabled and regs
-  reach through their SLVERR answers, with the same gap in the count.
-- Lines 311 and 481 of ``ty_lhr_regs.sv`` are default arms of cases on the
-  2-bit field of a channel table entry, whose four values are all named, so
-  no access reaches them. They are not excluded, because a line pattern
-  cannot tell them from a reached line of the same text in that file.
+``make coverage-lhr`` (``python3 dv/coverage/run_coverage.py --block lhr``)
+runs every top-level test and the unit testbenches under Verilator with
+line, branch and cover point coverage. The Coverage guide gives the figures
+of the last coverage run (Results, Tychy-LHR), the one exclusion and the
+points left open. All 38 cover points of the Cover points section were hit in that
+run.
 
 Formal proofs
 -------------
@@ -972,7 +901,7 @@ SymbiYosys proves the properties that simulation misses most easily:
 exclusive ownership of the histogram buffers, exact counts at every spacing
 of the increments, the order of the records, and the publication rules of
 the ring writer. The harnesses, their assumptions, the reduced sizes and the
-depth of every bounded proof are listed in ``dv/formal/README.rst``.
+depth of every bounded proof are listed in the Formal proofs guide.
 ``make formal`` runs them with the Tychy-PTA proofs, and you run the
 Tychy-LHR checks alone with this command:
 
@@ -1030,11 +959,10 @@ beat), so tests with slow memory or a slow reader check it rarely.
 
 The register port is the AXI4-Lite slave that Tychy-PTA shares, and its
 own properties (``dv/common/tb_axil_props.sv``, proved as ``axil``) are bound
-to it in the Tychy-LHR top-level testbench as well. With them bound,
-``regs``, ``regs_race`` and ``reset_mid_burst`` passed, and with the slave's
-AW address not held (A02 of ``dv/mutants/axil_faults.txt``) ``regs`` failed
-on ``p_write_due`` and ``s_write_due``. The rest of the suite has not been
-run with them.
+to it in the Tychy-LHR top-level testbench as well, so they run in every
+top-level test. With the slave's AW address not held (A02 of
+``dv/mutants/axil_faults.txt``), ``regs`` failed on ``p_write_due`` and
+``s_write_due``.
 
 The proofs do not cover the peak lanes, so the end-to-end time from a COLUMN
 beat to its column record is not proved, and the process pass and
@@ -1042,10 +970,10 @@ publication figures rest on the target tests. The writer's publication bound
 was attempted with PDR and with BMC and neither finished, so it is checked in
 simulation only.
 
-The whole top-level suite passed with these assertions bound (``python3
-dv/lhr/run_tests.py -j 2``, 49 passed, 294 s of wall time on a shared
-machine). The bound assertions were shown to fire: with the
-ranging bound set to 10 cycles, ``basic`` failed on ``s_range_bound``.
+These assertions are bound in every top-level test, so the run of commit
+e0e679e above (53 passed) ran them all. In a run with the ranging bound set
+to 10 cycles, a change that is not kept in the repository, ``basic`` failed
+on ``s_range_bound``.
 
 Readings of the specification
 -----------------------------
@@ -1076,10 +1004,10 @@ Where the specification leaves a choice, the tests follow these readings.
 Known failures
 --------------
 
-None. The test irq_race first read ``COL_DROP`` two cycles after the
-dropping beat and found it clear, because the bit is set at the end of the
-second cycle after the beat. The specification now gives that latency
-(Registers), and the test reads the bit once it has had time to be set.
+The top-level test list holds no known failure. The model self-test of
+sigma 2 and 200 photons (Detection scoring above) is a known failure. The
+known issues of the block are given in the Known issues of the Tychy-LHR
+section of the README.
 
 Not covered
 -----------
