@@ -285,6 +285,14 @@ Test plan
        voxels) place word for word
    * - Build job, Hash placement: capacity on random keys
      - build_random_half: 8,192 random distinct voxels place word for word
+   * - Build job, Hash placement: capacity on a facade
+     - build_facade_yz: a square facade facing the x axis, voxels (0, vy, vz)
+       with vy from -30 to 55 and vz from 100 to 185 at edge exponent 0, one
+       point a voxel in y then z order (7,396 voxels, 45 % of the entries),
+       must place every voxel. The model ends it with TABLE_FULL after 7,382
+       voxels, so it is a listed known failure on the line ``build b fits the
+       table``. Its other checks compare the slot map before the failing
+       point, the status words and the registers with the model
    * - Build job, Passes: one insert a cycle
      - build_count_line: the count pass of a vertical line of 1,024 voxels
        (0, 0, z) at edge exponent 0, memory answering in one cycle, within
