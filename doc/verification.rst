@@ -293,6 +293,18 @@ Test plan
        voxels, so it is a listed known failure on the line ``build b fits the
        table``. Its other checks compare the slot map before the failing
        point, the status words and the registers with the model
+   * - Status words of a failed build
+     - build_table_full, ring_no_table and build_facade_yz compare words 25
+       to 27 after TABLE_FULL exactly (0, the voxels placed before the
+       failing point, 0). build_bus_errors checks them after a bus error in
+       each pass. After one in the count pass, word 27 must be 0 and word 26
+       must lie between the voxels of the points whose slot map words were
+       written and the model's voxels. After one in the placement pass, both
+       words equal the model's voxels and pages. build_abort_count,
+       build_abort_walk, build_abort_place and ring_abort bound word 26 the
+       same way after ABORTED, with word 27 either 0 or the model's total,
+       once slot map words show that the build had started. Word 25 must be 0
+       after every failed build that has started
    * - Build job, Passes: one insert a cycle
      - build_count_line: the count pass of a vertical line of 1,024 voxels
        (0, 0, z) at edge exponent 0, memory answering in one cycle, within

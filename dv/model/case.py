@@ -138,6 +138,7 @@ class BuildJob:
         foot = self.footprint()
         if engine.hits_error(foot["count_r"], "r") or engine.hits_error(foot["count_w"], "w"):
             execution.code = tm.BUS_ERROR
+            execution.failed_pass = "count"
             engine.occupancy = None
             engine.stash_high = None
             return
@@ -149,6 +150,7 @@ class BuildJob:
             return
         if engine.hits_error(foot["place_r"], "r") or engine.hits_error(foot["place_w"], "w"):
             execution.code = tm.BUS_ERROR
+            execution.failed_pass = "place"
             return
         engine.table = self
         execution.result = model

@@ -213,6 +213,9 @@ class Checker:
                 self.check_page_fetch_floor(execution, int(got[3]))
             if execution.code == tm.DESC_ERROR and execution.cause == "bias":
                 bad += self.bias_error_words(execution, got)
+            if self.plan.jobs[execution.job].kind == "build" and \
+                    execution.code in (tm.BUS_ERROR, tm.ABORTED):
+                bad += self.stopped_build_words(execution, got)
             self.line(not bad, label, tm.ERROR_NAMES[execution.code]
                       + ("" if not bad else "; " + "; ".join(bad) + f"; {self.context()}"))
 
@@ -230,7 +233,8 @@ class Checker:
             # Pages of the allocation walk over the whole table, not those that fit the pool
             expect[1:4] = [0, job.model.voxels, job.model.pages]
         elif job.kind == "build" and code == tm.TABLE_FULL:
-            expect[1] = 0
+            # Voxels placed before the failing point, and no walk
+            expect[1:4] = [0, job.model.voxels, 0]
         elif job.kind == "attn" and code == tm.OK:
             expect[1] = job.count
             expect[2] = sum(1 for q in job.expected if q.capped)
@@ -276,6 +280,65 @@ class Checker:
             bad.append(f"word 27: {words[1]} page fetches, the queries need {pages} pages")
         if fetches is not None and words[1] != fetches:
             bad.append(f"word 27: {words[1]} page fetches, PERF_PAGE_FETCH rose by {fetches}")
+        return bad
+
+    def written_voxels(self, job):
+        """Voxels of the points whose slot map words differ from the fill pattern, or None
+        when the final slot map may hold words of another run of the job."""
+        runs = sum(1 for e in self.plan.engine.history if e.job == job.name)
+        if runs != 1 or job.name in self.plan.interrupted:
+            return None
+        file = self.plan.final_dumps.get(job.slots_region.name)
+        memory = self.dump(file) if file else None
+        if memory is None:
+            return None
+        low = job.slots_region.address
+        pattern = Memory()
+        pattern.fill_pattern(low, low + 4 * job.count)
+        written = memory.words(low, job.count) != pattern.words(low, job.count)
+        voxels = tm.quantize(job.points[:job.count][written], job.edge)
+        return len(np.unique(voxels, axis=0)) if len(voxels) else 0
+
+    def stopped_build_words(self, execution, got):
+        """Problems with words 25 to 27 after BUS_ERROR or ABORTED of a build."""
+        # Bound word 26 below by the voxels of the points with a slot map word, which is
+        # written only once its voxel is in the table. A bus error in the count pass comes
+        # before the walk and one in the placement pass after it, so both words are exact
+        # there. An abort is checked only once slot map words show that the build started,
+        # because the specification gives no words for a build that had not.
+        job = self.plan.jobs[execution.job]
+        model = job.model
+        code = tm.ERROR_NAMES[execution.code]
+        floor = self.written_voxels(job)
+        started = execution.started or (execution.started is None and bool(floor))
+        label = f"{job.name} {code}"
+        if not started:
+            reason = "fetch" if execution.started is False else "no slot map word written"
+            print(f"INFO {label}: words 25 to 27 not checked, the build had not started "
+                  f"({reason})", flush=True)
+            return []
+        low = 0 if floor is None else floor
+        high = model.voxels
+        walk = tuple(sorted({0, model.pages}))
+        if execution.failed_pass == "place":
+            low = model.voxels
+            walk = (model.pages,)
+        elif execution.failed_pass == "count":
+            walk = (0,)
+        words = [int(w) for w in got[1:4]]
+        print(f"INFO {label}: {execution.failed_pass or 'unknown'} pass, word 25 {words[0]}, "
+              f"word 26 {words[1]} (from {low} to {high}, "
+              f"{'written voxels unknown' if floor is None else f'{floor} written voxels'}), "
+              f"word 27 {words[2]} (one of {', '.join(map(str, walk))})", flush=True)
+        bad = []
+        if words[0] != 0:
+            bad.append(f"word 25: expected 0 got {words[0]}")
+        if not low <= words[1] <= high:
+            bad.append(f"word 26: {words[1]} voxels, expected "
+                       + (f"{low}" if low == high else f"{low} to {high}"))
+        if words[2] not in walk:
+            bad.append(f"word 27: {words[2]} pages, expected "
+                       + " or ".join(map(str, walk)))
         return bad
 
     def check_page_fetch_floor(self, execution, got):

@@ -20,6 +20,10 @@ class Execution:
         self.result = None
         # Which check gave DESC_ERROR: validation or bias
         self.cause = None
+        # Whether the job left its fetch, validation and hold, or None after an abort
+        self.started = False
+        # Pass of a build that a bus error ended, count or place
+        self.failed_pass = None
 
 
 class Engine:
@@ -169,6 +173,7 @@ class Engine:
                 execution.code = tm.BUS_ERROR
             elif self.pending_abort:
                 execution.code = tm.ABORTED
+                execution.started = None
                 self._abandon(words)
             else:
                 # Validation and the table check come before a WAIT hold
@@ -184,6 +189,7 @@ class Engine:
                     execution.code = code
                     execution.cause = "validation"
                 else:
+                    execution.started = True
                     self.runner.run(self, execution, words)
 
             # Write the status and retire
