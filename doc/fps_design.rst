@@ -80,7 +80,7 @@ their fields from it directly.
    * - ``smp_start``, ``smp_entries``, ``smp_count``, ``smp_first``
      - One cycle, with C, T and s_0. The lanes write T sample records
    * - ``smp_done``, ``smp_idle``
-     - The last sample record has been taken by the writer; the lanes hold
+     - The last sample record has been taken by the writer. The lanes hold
        nothing
    * - ``wr_idle``
      - The writer holds no record and no burst is outstanding
@@ -188,7 +188,7 @@ cycle after a ``stop`` that ends a running pass. A ``stop`` during a clear
 does not restart it. After ``vox_full`` no point inserts or leaves until
 ``stop`` drops the pass.
 
-.. list-table:: Voxel pass rate in the voxel testbench (make test-fps-unit), output always ready, seed 1
+.. list-table:: Voxel pass rate in the voxel testbench (make test-fps-unit, commit e0e679e), output always ready, seed 1
    :header-rows: 1
    :widths: 40 15 15 15 15
 
@@ -209,9 +209,9 @@ does not restart it. After ``vox_full`` no point inserts or leaves until
      - 0
    * - Every key in one bank of both tables
      - 1,500
-     - 1,360
+     - 1,357
      - 0.66
-     - 781
+     - 775
 
 The rate counts cycles from the first pair taken to ``vox_done``, and the
 target is 0.95 points a cycle on scan-ordered scenes. The last scene is the
@@ -246,7 +246,7 @@ both have room, so neither ready reaches the read port. A slot is appended
 at least 19 cycles after its read, so every row that an append completes has
 been read before. With both readies high the pass takes V + 22 cycles from
 ``finish_start`` to ``finish_done`` in the accumulation testbench
-(make test-fps-unit).
+(make test-fps-unit, commit e0e679e).
 
 Point store and distance lanes
 ------------------------------
@@ -263,8 +263,8 @@ is taken, so the lanes can use it from the next cycle.
 
 ``ty_fps_lanes`` reads row r of every bank in one cycle and presents the
 lower halves (entries 64r to 64r + 31) to the 32 lanes in the next cycle and
-the upper halves in the cycle after, while the banks still hold the read
-data. Each lane has three stages: the differences to the newest sample, the
+the upper halves in the cycle after, while the bank wrappers still hold the
+read data. Each lane has three stages: the differences to the newest sample, the
 three 17 x 17 squares, and the sum of the squares together with its order
 against the stored distance, taken from one carry chain. The minimum leaves
 the third stage through a 2:1 multiplexer, both to the write-back and to the
@@ -283,7 +283,7 @@ therefore takes 2 ceil(C / 64) + 9 cycles, which is ceil(C / 32) + 9, or
 ceil(C / 32) + 10 when the last row holds no upper-half entry. The lanes
 stall only when both queued records are still waiting for the writer.
 
-.. list-table:: Sampling rate in the lanes testbench (make test-fps-unit), writer always ready
+.. list-table:: Sampling rate in the lanes testbench (make test-fps-unit, commit e0e679e), writer always ready
    :header-rows: 1
    :widths: 20 20 30 30
 
@@ -352,35 +352,32 @@ burst's AW has been taken. On a stop or a non-OKAY response the writer drops
 the records that no burst holds, sends the W beats of every issued burst and
 collects their responses.
 
-Changes from the architecture
------------------------------
+Changes since the design review
+-------------------------------
 
-The block follows the agreed architecture except in the points below, each
-of which the architecture left open or got wrong for the memories at hand.
+The Tychy-FPS review of the Design review worked failing cases through an
+earlier description of the block. The points below depart from that
+description, mostly because of the memories at hand.
 
-* A new voxel's slot is read before it is written. The architecture writes a
-  new slot without a read, but a store row holds two entries (slots s and
-  s xor 32) and the macros have no write mask, so writing a new slot blind
-  would destroy its row partner. Every point therefore takes the
-  read-modify-write path, and a new slot starts from zero in the modify
-  stage. The row partner's half is written back as it was read or forwarded.
+* A new voxel's slot is read before it is written. A store row holds two
+  entries (slots s and s xor 32) and the macros have no write mask, so
+  writing a new slot without a read would destroy its row partner. Every
+  point therefore takes the read-modify-write path, and a new slot starts
+  from zero in the modify stage. The row partner's half is written back as
+  it was read or forwarded.
 * Loads and the finish pass append entries through a half-row buffer in the
-  store. The architecture writes the input "straight into the store, two
-  entries a cycle", which has the same write-mask problem. The store keeps
-  the lower-half entries of the current 64-entry stripe (32 entries) and
-  writes a bank's row when its upper-half entry arrives, then writes the
-  rows that hold only a lower half after the last entry. The rate stays two
-  entries a cycle.
+  store, for the same reason. The store keeps the lower-half entries of the
+  current 64-entry stripe (32 entries) and writes a bank's row when its
+  upper-half entry arrives, then writes the rows that hold only a lower half
+  after the last entry. The rate stays two entries a cycle.
 * Each choice table of the hash table is split into 16 banks by the low four
-  bits of the bucket, one of the two ways the architecture offers, so that
-  an insert's write meets the next lookup only when both fall in one bank of
-  one table.
-* The bucket hash is a fixed XOR matrix (Tychy-FPS interface specification, Hash table
-  placement), because the architecture names no hash and a test model must
-  place keys exactly to predict ``VOXEL_FULL``.
+  bits of the bucket, so that an insert's write meets the next lookup only
+  when both fall in one bank of one table.
+* The bucket hash is a fixed XOR matrix (Tychy-FPS interface specification,
+  Hash table placement), so that a test model can place keys exactly and
+  predict ``VOXEL_FULL``.
 * An abort sets ``STATUS.ABORTED`` and no interrupt, and the first sample
-  record carries the distance 0xFFFFFFFF. The architecture does not say
-  either.
+  record carries the distance 0xFFFFFFFF.
 
 Hazards and their handling
 --------------------------
