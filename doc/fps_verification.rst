@@ -67,15 +67,12 @@ Running the tests
 run a selection with ``python3 dv/fps/run_tests.py -j 2 -k NAME``. Each line
 of the list gives a name, a case in ``dv/fps/tests/cases/``, a seed and the
 memory's plusargs. A line that ends in ``# known[TARGET; TARGET]: REASON`` is
-a known failure, judged as the Verification document's section Known failures
-describes. Only ``TARGET`` lines can be named here (the text before
-``: measured``), because the checker prints every other failed check as an
-``ERROR`` line with no stable name, and any ``ERROR`` line fails the test. The
-list holds no known failure.
+a known failure, judged as the Verification document's section Known
+failures describes. The list holds no known failure.
 
-Each test runs in three steps, in ``build/fps_tests/NAME``, with the design's
-flops and memories started from random values drawn from the seed
-(``--x-start`` starts them unknown):
+Each test runs in three steps, in ``build/fps_tests/NAME``, from the random
+start state that the Verification document's section Start state
+describes:
 
 #. ``dv/fps/gen_case.py`` builds the scene of every job, lays the points into
    the memory image with random filler after x, y and z, runs the model, and
@@ -189,7 +186,7 @@ a number of read or write beats, or in mid-burst), ``start_while_busy`` and
 Test plan
 ---------
 
-Every test below passed at commit 8cd1383 with the seed of the list, from a
+Every test below passed at commit e0e679e with the seed of the list, from a
 random start state.
 
 .. list-table::
@@ -272,7 +269,7 @@ random start state.
      - Pass
    * - vox_stall
      - Every key in one bank of both choice tables, so the voxel pass loses
-       cycles to meets on the hash table's RAM ports (743 in the run)
+       cycles to meets on the hash table's RAM ports
      - Pass
    * - back_to_back
      - Ten jobs back to back over all nine pairs of modes, at strides 8 and
@@ -329,7 +326,7 @@ counters by ``make test-fps-top``. A missed target fails its test.
    * - Figure
      - Measured as
      - Test
-     - Measured at 8cd1383
+     - Measured at e0e679e
    * - Voxel pass
      - N / ``CNT_READ`` at 8-byte stride, reads answered within 64 cycles,
        at least 0.95
@@ -352,20 +349,23 @@ counters by ``make test-fps-top``. A missed target fails its test.
 What was run
 ------------
 
-The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` at commit
-8cd1383: 50 tests passed in 68 s of wall time and about 5 minutes of CPU
-time, of which full_sample (8.5 million cycles) takes about 1.5 minutes. The
-case generation adds about half a minute on a first run and is then taken
-from ``build/cases``. Five tests (smoke, regmap, reset_idle, back_to_back,
-abort_race) also passed from unknown start values (``--x-start``). The checks
-were shown to fail on a changed record, a changed result register, a missing
-record and two swapped sample records.
-Verilator built the same testbench with assertions on and passed the smoke
-test once.
+The whole list was run with ``python3 dv/fps/run_tests.py -j 2`` in a clean
+clone of commit e0e679e. All 50 tests passed in 262 s of wall time on a
+shared machine, with 6.6 minutes of CPU time in simulation, 1.2 in the checks
+and 0.8 in case generation. Case generation is done once and then taken from
+``build/cases``.
 
-The runs above do not include line and branch coverage, which ``make
-coverage`` measures over these tests and the Coverage guide reports, nor the
-gate-level run of the synthesized netlist or the mutants.
+Five tests (smoke, regmap, reset_idle, back_to_back and abort_race) also
+passed from unknown start values, with ``python3 dv/fps/run_tests.py -j 2
+--x-start`` on the same clone.
+
+The same testbench runs under Verilator with assertions on in ``make
+coverage``, which the Coverage guide reports. The runs above include neither
+that coverage, nor the gate-level runs of the synthesized netlist, nor the
+mutants. The repository holds no run that feeds the checker a changed
+record. The mutants whose test is a top-level test (smoke, scene_sweep and
+fps02 in the Tychy-FPS table of Mutation testing) show the checks failing on
+faulty RTL.
 
 Readings of the specification
 -----------------------------
@@ -377,4 +377,5 @@ beyond the order of AW and W.
 Known issues
 ------------
 
-None. No test of the list fails at 8cd1383.
+No test of the list failed at commit e0e679e. The known issues of the block
+are given in the Known issues of the Tychy-FPS section of the README.
