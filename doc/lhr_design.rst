@@ -306,10 +306,9 @@ counter. Each lane has one ``ty_ram_2p`` a buffer, 1,024 words of 40 bits
 (four 10-bit bins of one channel, word address {channel, bin[9:2]}). In
 simulation and synthesis the wrapper builds each RAM from sixteen
 ``fakeregfile_64x64`` macros in rows of 64 words, with 24 bits of every word
-unused, so the unit has 128 macros. The wrapper no longer uses
+unused, so the unit has 128 macros. The wrapper does not use
 ``fakeregfile_128x64``, because the router could not reach that macro's pins
-beside its supply straps (see the layout section of the synthesis and layout
-guide). The RAM reads with one cycle of latency, and the wrapper holds the
+beside its supply straps (Synthesis and layout, Layout). The RAM reads with one cycle of latency, and the wrapper holds the
 word of the last read until the next read (Tychy-PTA design, section
 Memories). Each buffer's read and write ports are switched between the
 increment pipeline, the process pass and the clear pass.
