@@ -131,20 +131,19 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-The rate and page fetch figures are those of commit bd42a49, the RTL with
-the next-use key, and so are the MAC figures of target_mac and
-target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures are those of commit cde669c
-(make test).
+All figures in the three tables below are those of one run of `make test`
+at commit a61011d, which holds the RTL of every repair listed here.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
-| Lidar sweep | 11.55 | 1.00 | 78.0 % | target_rate_sweep, target_mac_sweep |
-| Ground plane | 12.26 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
-| Boxes | 12.36 | 1.00 | 94.0 % | target_rate_boxes, target_mac_boxes |
-| Dense clusters, interior queries | 19.86 (missed) | 1.41 | 88.0 % | target_rate_cluster, target_mac_cluster |
-| Dense clusters, every point a query | 13.51 | 1.47 | | target_rate_cluster_all |
-| Sweep (rate) and ground (MAC), the first target tests | 13.81 | 1.00 | 86.2 % | target_rate, target_mac |
-| Ground, one query for four points | 20.97 (missed) | 1.05 | | target_rate_sparse |
+| Lidar sweep | 10.54 | 1.00 | 80.6 % | target_rate_sweep, target_mac_sweep |
+| Ground plane | 12.28 | 1.02 | 94.5 % | target_rate_ground, target_mac_ground |
+| Boxes | 12.35 | 1.00 | 94.1 % | target_rate_boxes, target_mac_boxes |
+| Dense clusters, interior queries | 19.90 (missed) | 1.40 | 88.1 % | target_rate_cluster, target_mac_cluster |
+| Dense clusters, every point a query | 13.56 | 1.47 | | target_rate_cluster_all |
+| Sweep (rate) and ground (MAC), the first target tests | 13.67 | 1.00 | 86.3 % | target_rate, target_mac |
+| Ground, one query for four points | 21.08 (missed) | 1.05 | | target_rate_sparse |
+| Ground plane through z = 0 | 13.85 | 2.11 (missed) | | target_rate_plane_z0 |
 
 | Scene | Within 1 BF16 ulp, k = 16 / k = 32 (at least 99.5 %) | Largest error, k = 16 / k = 32 (2 ulp) | Test (make test) |
 |---|---|---|---|
@@ -161,7 +160,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 | Build count pass at the bus, memory answering in one cycle: 9,000 random distinct voxels and a line of 1,024 | N + 64 cycles (9,064 and 1,088) | 9,024 and 1,052 cycles | make test (build_count_random, build_count_line) |
 | Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0 and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
-| Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.61 ulp | make test (unit fp) |
+| Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.59 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit aa37cff | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit aa37cff | make mutants |
 | Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit aa37cff | make formal |
@@ -175,7 +174,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
-  the query rate at 19.86 cycles a query. The cache fetches 1.41 times the
+  the query rate at 19.90 cycles a query. The cache fetches 1.40 times the
   distinct pages with the next-use key, and at that ratio the read port must
   carry 16.4 beats a query (12.3 with every page fetched once). The read
   port meets 16 cycles a query only below a ratio of 1.36, and the
@@ -188,7 +187,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
   replay gave 1.46 for it, and the distance class it replaced fetched 1.57.
 - With one query for every four points (target_rate_sparse), the pages alone
   need 19.78 read beats a query when each is fetched once, so one 256-bit
-  read port cannot carry 16 cycles a query. The test, at 20.97 cycles a
+  read port cannot carry 16 cycles a query. The test, at 21.08 cycles a
   query, is a listed known failure.
 - A ground plane through z = 0 (target_rate_plane_z0) misses the fetch
   target at 2.11 page fetches a distinct page (1,334 over 632). Morton order
@@ -198,7 +197,7 @@ target_mac_cluster (commit 585bbe7 gave the same figures). The other MAC figures
   and even replacement by furthest next use would fetch about 1.8 times.
   A sensor-centred frame whose surfaces cross a voxel coordinate of 0 loses
   part of its reuse the same way. The test is a listed known failure, and
-  its rate meets the target at 13.83 cycles a query.
+  its rate meets the target at 13.85 cycles a query.
 - Outputs near zero miss the 2-ulp bound in every accuracy test, by up to
   749.7 ulp, and at k = 32 the ground and cluster scenes have only 99.44 %
   and 99.34 % of outputs within 1 ulp. The spec-exact weight model shows the
