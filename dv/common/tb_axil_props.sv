@@ -52,6 +52,7 @@ module tb_axil_props #(
   logic r_taken;
   logic aw_in;
   logic w_in;
+  logic ar_in;
 
   assign aw_taken = i_s_axil_awvalid && o_s_axil_awready;
   assign w_taken  = i_s_axil_wvalid && o_s_axil_wready;
@@ -69,6 +70,14 @@ module tb_axil_props #(
   assign aw_in = aw_held_r || aw_taken;
   assign w_in  = w_held_r || w_taken;
 
+  // A read is in once its AR is taken, until it goes to the register file
+  logic                   ar_wait_r;
+  logic [WORD_ADDR_W-1:0] ar_addr_r;
+  logic [WORD_ADDR_W-1:0] ar_in_addr;
+
+  assign ar_in = ar_wait_r || ar_taken;
+  assign ar_in_addr = ar_wait_r ? ar_addr_r : i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W];
+
   // Responses owed, with the register file's answer
   logic                   b_owed_r;
   logic [     RESP_W-1:0] b_resp_r;
@@ -80,6 +89,7 @@ module tb_axil_props #(
     if (!i_rst_n) begin
       aw_held_r <= 1'b0;
       w_held_r  <= 1'b0;
+      ar_wait_r <= 1'b0;
       b_owed_r  <= 1'b0;
       r_owed_r  <= 1'b0;
     end else begin
@@ -92,7 +102,9 @@ module tb_axil_props #(
       end
       if (o_wr_req) b_owed_r <= 1'b1;
       else if (b_taken) b_owed_r <= 1'b0;
-      if (ar_taken) r_owed_r <= 1'b1;
+      if (o_rd_req) ar_wait_r <= 1'b0;
+      else if (ar_taken) ar_wait_r <= 1'b1;
+      if (o_rd_req) r_owed_r <= 1'b1;
       else if (r_taken) r_owed_r <= 1'b0;
     end
   end
@@ -103,8 +115,9 @@ module tb_axil_props #(
       w_data_r <= i_s_axil_wdata;
       w_strb_r <= i_s_axil_wstrb;
     end
+    if (ar_taken) ar_addr_r <= i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W];
     if (o_wr_req) b_resp_r <= i_wr_resp;
-    if (ar_taken) begin
+    if (o_rd_req) begin
       r_data_r <= i_rd_data;
       r_resp_r <= i_rd_resp;
     end
@@ -129,12 +142,15 @@ module tb_axil_props #(
                    (o_s_axil_rvalid && o_s_axil_rdata == $past(o_s_axil_rdata) &&
                     o_s_axil_rresp == $past(o_s_axil_rresp)));
 
-  // One request at a time, and exactly one response to each, carrying the register file's answer
+  // One request at a time, and exactly one response to each, carrying the register file's answer.
+  // An AR may be taken beside the first half of a write, and while it waits only the missing
+  // half of that write is taken.
   p_one_at_a_time :
   assert property (@(posedge i_clk) !i_rst_n ||
                    !((aw_taken && aw_held_r) || (w_taken && w_held_r) ||
                      ((aw_taken || w_taken || ar_taken) && (b_owed_r || r_owed_r)) ||
-                     (ar_taken && (aw_in || w_in))));
+                     (ar_taken && (ar_wait_r || aw_held_r || w_held_r)) ||
+                     (aw_taken && ar_wait_r && !w_held_r) || (w_taken && ar_wait_r && !aw_held_r)));
   p_b_known :
   assert property (@(posedge i_clk) !i_rst_n || !o_s_axil_bvalid ||
                    (b_owed_r && o_s_axil_bresp == b_resp_r));
@@ -146,15 +162,17 @@ module tb_axil_props #(
   p_r_due :
   assert property (@(posedge i_clk) !i_rst_n || !r_owed_r || o_s_axil_rvalid);
 
-  // An idle slave takes what it is offered, a write ahead of a read offered in the same cycle
+  // A slave that owes no response takes what it is offered: every request while idle, and the
+  // missing half of an open write
   p_idle_ready :
   assert property (@(posedge i_clk) !i_rst_n || b_owed_r || r_owed_r ||
-                   ((aw_held_r || o_s_axil_awready) && (w_held_r || o_s_axil_wready) &&
-                    (aw_held_r || w_held_r || i_s_axil_awvalid || i_s_axil_wvalid ||
-                     o_s_axil_arready)));
+                   ((aw_held_r || o_s_axil_awready || (ar_wait_r && !w_held_r)) &&
+                    (w_held_r || o_s_axil_wready || (ar_wait_r && !aw_held_r)) &&
+                    (aw_held_r || w_held_r || ar_wait_r || o_s_axil_arready)));
 
   // A write goes to the register file once, in the cycle its second half is taken, with the
-  // address of its AW and the data of its W. A read goes once, in the cycle of its AR.
+  // address of its AW and the data of its W. A read goes once, in the cycle of its AR if no write
+  // half is in, and otherwise in the first cycle after that write's B has been taken.
   p_write_halves :
   assert property (@(posedge i_clk) !i_rst_n || !o_wr_req || (aw_in && w_in));
   p_write_due :
@@ -164,11 +182,14 @@ module tb_axil_props #(
                    (o_wr_addr == (aw_held_r ? aw_addr_r : i_s_axil_awaddr[ADDR_W-1:BYTE_ADDR_W]) &&
                     o_wr_data == (w_held_r ? w_data_r : i_s_axil_wdata) &&
                     o_wr_strb == (w_held_r ? w_strb_r : i_s_axil_wstrb)));
-  p_read_once :
-  assert property (@(posedge i_clk) !i_rst_n || o_rd_req == ar_taken);
-  p_read_addr :
+  p_read_after_write :
   assert property (@(posedge i_clk) !i_rst_n || !o_rd_req ||
-                   o_rd_addr == i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W]);
+                   (ar_in && !aw_in && !w_in && !b_owed_r && !r_owed_r));
+  p_read_due :
+  assert property (@(posedge i_clk) !i_rst_n || !(ar_in && !aw_in && !w_in && !b_owed_r) ||
+                   o_rd_req);
+  p_read_addr :
+  assert property (@(posedge i_clk) !i_rst_n || !o_rd_req || o_rd_addr == ar_in_addr);
 
 `ifndef FORMAL
   // The same properties as concurrent assertions
@@ -187,7 +208,8 @@ module tb_axil_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_taken || w_taken || ar_taken |->
       !(aw_taken && aw_held_r) && !(w_taken && w_held_r) && !b_owed_r && !r_owed_r &&
-      !(ar_taken && (aw_in || w_in)));
+      !(ar_taken && (ar_wait_r || aw_held_r || w_held_r)) &&
+      !(aw_taken && ar_wait_r && !w_held_r) && !(w_taken && ar_wait_r && !aw_held_r));
   s_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_s_axil_bvalid |-> b_owed_r && o_s_axil_bresp == b_resp_r);
@@ -201,8 +223,9 @@ module tb_axil_props #(
   s_idle_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && !b_owed_r && !r_owed_r |->
-      (aw_held_r || o_s_axil_awready) && (w_held_r || o_s_axil_wready) &&
-      (aw_held_r || w_held_r || i_s_axil_awvalid || i_s_axil_wvalid || o_s_axil_arready));
+      (aw_held_r || o_s_axil_awready || (ar_wait_r && !w_held_r)) &&
+      (w_held_r || o_s_axil_wready || (ar_wait_r && !aw_held_r)) &&
+      (aw_held_r || w_held_r || ar_wait_r || o_s_axil_arready));
   s_write_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req |-> aw_in && w_in);
   s_write_due :
@@ -213,11 +236,14 @@ module tb_axil_props #(
       o_wr_addr == (aw_held_r ? aw_addr_r : i_s_axil_awaddr[ADDR_W-1:BYTE_ADDR_W]) &&
       o_wr_data == (w_held_r ? w_data_r : i_s_axil_wdata) &&
       o_wr_strb == (w_held_r ? w_strb_r : i_s_axil_wstrb));
-  s_read_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req == ar_taken);
-  s_read_addr :
+  s_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req |-> o_rd_addr == i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W]);
+    o_rd_req |-> ar_in && !aw_in && !w_in && !b_owed_r && !r_owed_r);
+  s_read_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_in && !aw_in && !w_in && !b_owed_r |-> o_rd_req);
+  s_read_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req |-> o_rd_addr == ar_in_addr);
 `endif
 
 endmodule

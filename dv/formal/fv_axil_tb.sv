@@ -50,6 +50,7 @@ module fv_axil_tb;
   int unsigned writes_w_first = 0;
   int unsigned writes_together = 0;
   int unsigned reads = 0;
+  int unsigned reads_held = 0;
   int unsigned b_stalls = 0;
   int unsigned r_stalls = 0;
   logic        aw_first_r = 1'b0;
@@ -71,13 +72,17 @@ module fv_axil_tb;
         if (wvalid && u_harness.o_s_axil_wready) w_first_r <= 1'b1;
       end
       if (u_harness.o_rd_req) reads++;
+      if (arvalid && u_harness.o_s_axil_arready &&
+          ((awvalid && u_harness.o_s_axil_awready) || (wvalid && u_harness.o_s_axil_wready))) begin
+        reads_held++;
+      end
       if (u_harness.o_s_axil_bvalid && !bready) b_stalls++;
       if (u_harness.o_s_axil_rvalid && !rready) r_stalls++;
     end
   end
 
   // Drive a host after each edge: a valid holds until it is taken. The phases change the rates,
-  // because a read is taken only while no write half is offered.
+  // so that reads meet writes in some phases and run alone in others.
   always @(posedge clk) begin
     int unsigned phase;
     int unsigned aw_rate;
@@ -146,9 +151,11 @@ module fv_axil_tb;
     end
     $display("fv_axil_tb: writes %0d with AW first, %0d with W first, %0d together, reads %0d",
              writes_aw_first, writes_w_first, writes_together, reads);
+    $display("fv_axil_tb: reads taken beside a write half %0d", reads_held);
     $display("fv_axil_tb: cycles with B waiting %0d, with R waiting %0d", b_stalls, r_stalls);
     if (writes_aw_first < MIN_EACH || writes_w_first < MIN_EACH || writes_together < MIN_EACH ||
-        reads < MIN_EACH || b_stalls < MIN_EACH || r_stalls < MIN_EACH) begin
+        reads < MIN_EACH || reads_held < MIN_EACH || b_stalls < MIN_EACH ||
+        r_stalls < MIN_EACH) begin
       $error("fv_axil_tb: FAIL, too few transfers of some kind");
     end else begin
       $display("fv_axil_tb: PASSED");

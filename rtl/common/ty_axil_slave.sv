@@ -62,16 +62,28 @@ module ty_axil_slave #(
   logic                   write_now;
 
   // Read channel
+  logic                   ar_held_r;
+  logic [WORD_ADDR_W-1:0] ar_addr_r;
   logic                   rvalid_r;
   logic [     DATA_W-1:0] rdata_r;
   logic [     RESP_W-1:0] rresp_r;
   logic                   ar_fire;
+  logic                   read_direct;
+  logic                   read_held;
+  logic                   read_now;
 
-  // Take AW and W in either order, and hold off a read while a write is open
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r && !rvalid_r;
-  assign o_s_axil_arready = i_rst_n && !aw_held_r && !w_held_r && !bvalid_r && !rvalid_r &&
-                            !i_s_axil_awvalid && !i_s_axil_wvalid;
+  // Take AW and W in either order, and hold off a read while a write is open. A read taken
+  // beside a write half waits for the write, and only the missing half of that write is
+  // taken while it waits.
+  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r && !rvalid_r &&
+                            !(ar_held_r && !w_held_r);
+  assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r && !rvalid_r &&
+                           !(ar_held_r && !aw_held_r);
+
+  // ARREADY comes from registers alone, because a port-to-port path cannot meet the port
+  // budgets. An AR that arrives beside an AW or W is therefore taken and held.
+  assign o_s_axil_arready = i_rst_n && !aw_held_r && !w_held_r && !ar_held_r && !bvalid_r &&
+                            !rvalid_r;
 
   assign aw_fire = i_s_axil_awvalid && o_s_axil_awready;
   assign w_fire = i_s_axil_wvalid && o_s_axil_wready;
@@ -104,9 +116,11 @@ module ty_axil_slave #(
     end
   end
 
+  // Capture each half in every cycle until it is held, so that the handshakes stay off the
+  // enables of the wide registers
   always_ff @(posedge i_clk) begin
-    if (aw_fire) aw_addr_r <= i_s_axil_awaddr[ADDR_W-1:BYTE_ADDR_W];
-    if (w_fire) begin
+    if (!aw_held_r) aw_addr_r <= i_s_axil_awaddr[ADDR_W-1:BYTE_ADDR_W];
+    if (!w_held_r) begin
       w_data_r <= i_s_axil_wdata;
       w_strb_r <= i_s_axil_wstrb;
     end
@@ -115,22 +129,43 @@ module ty_axil_slave #(
   assign o_s_axil_bvalid = bvalid_r && i_rst_n;
   assign o_s_axil_bresp = bresp_r;
 
-  // Register the read answer in the cycle the address is taken
-  assign o_rd_req = ar_fire;
-  assign o_rd_addr = i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W];
+  // Read at once without a write, or after the write's B has been taken
+  assign read_direct = ar_fire && !aw_fire && !w_fire;
+  assign read_held = ar_held_r && !aw_held_r && !w_held_r && !bvalid_r && i_rst_n;
+  assign read_now = read_direct || read_held;
+
+  assign o_rd_req = read_now;
+  assign o_rd_addr = ar_held_r ? ar_addr_r : i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ar_held_r <= 1'b0;
+    end else if (ar_fire && !read_direct) begin
+      ar_held_r <= 1'b1;
+    end else if (read_held) begin
+      ar_held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ar_held_r) ar_addr_r <= i_s_axil_araddr[ADDR_W-1:BYTE_ADDR_W];
+  end
+
+  // Register the read answer in the cycle the read goes to the register file
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       rvalid_r <= 1'b0;
-    end else if (ar_fire) begin
+    end else if (read_now) begin
       rvalid_r <= 1'b1;
     end else if (i_s_axil_rready) begin
       rvalid_r <= 1'b0;
     end
   end
 
+  // Capture the register file's answer in every cycle without a response, for the same reason.
+  // Only the capture of a read's own cycle is shown.
   always_ff @(posedge i_clk) begin
-    if (ar_fire) begin
+    if (!rvalid_r) begin
       rdata_r <= i_rd_data;
       rresp_r <= i_rd_resp;
     end
@@ -159,11 +194,17 @@ module ty_axil_slave #(
   ));
   a_one_transaction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s_axil_bvalid && o_s_axil_rvalid));
-  a_no_read_during_write :
+  a_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_fire |-> !aw_held_r && !w_held_r && !aw_fire && !w_fire);
+    read_now |-> !aw_held_r && !w_held_r && !aw_fire && !w_fire && !bvalid_r && !rvalid_r);
   a_write_not_during_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_now |-> !ar_fire && !rvalid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_now |-> !read_now && !rvalid_r);
+  a_held_read_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_held_r && !aw_held_r && !w_held_r && !bvalid_r |-> read_now);
+  a_held_read_no_new_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_held_r && !aw_held_r && !w_held_r |-> !o_s_axil_awready && !o_s_axil_wready);
   a_response_follows_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_now |=> o_s_axil_bvalid && !aw_held_r && !w_held_r);
@@ -171,6 +212,11 @@ module ty_axil_slave #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && aw_held_r && !write_now |=> aw_held_r && $stable(
       aw_addr_r
+  ));
+  a_held_read_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && ar_held_r && !read_held |=> ar_held_r && $stable(
+      ar_addr_r
   ));
 `endif
 
