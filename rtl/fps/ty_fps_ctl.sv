@@ -198,10 +198,13 @@ module ty_fps_ctl
     endcase
 
     // Errors and ABORT take every running phase to the drain. ABORT in the cycle the job ends
-    // as done does nothing.
-    if ((state_r != ST_IDLE) && (state_r != ST_CHECK) && (state_r != ST_DRAIN) &&
-        (any_error || (abort_now && !end_now))) begin
+    // as done does nothing, so it never touches end_now, which stays off the register port's
+    // input path.
+    if ((state_r != ST_IDLE) && (state_r != ST_CHECK) && (state_r != ST_DRAIN) && any_error) begin
       end_now   = 1'b0;
+      state_nxt = ST_DRAIN;
+    end else if ((state_r != ST_IDLE) && (state_r != ST_CHECK) && (state_r != ST_DRAIN) &&
+                 abort_now && !end_now) begin
       state_nxt = ST_DRAIN;
     end
 

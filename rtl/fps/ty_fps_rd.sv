@@ -63,9 +63,12 @@ module ty_fps_rd
   logic  [     PTR_W-1:0] next_ptr_r;
   logic  [    BEAT_W-1:0] remaining_r;
   logic  [LAND_CNT_W-1:0] credit_r;
+  logic  [LAND_CNT_W-1:0] credit_kept;
+  logic  [LAND_CNT_W-1:0] credit_issued;
   logic  [ OUT_CNT_W-1:0] outstanding_r;
   logic  [ BURST_N_W-1:0] to_page;
   logic  [ BURST_N_W-1:0] burst_n;
+  logic                   issue_ready;
   logic                   issue;
   logic                   drop_r;
   logic                   error_in;
@@ -113,9 +116,16 @@ module ty_fps_rd
   // Issue only when the burst's data has room to land. A non-OKAY beat in this cycle stops
   // the next request as well.
   assign error_in = i_m_axi_rvalid && (i_m_axi_rresp != AXI_RESP_OKAY);
-  assign issue = !ar_valid_r && !drop_r && !i_stop && !i_start && !error_in && (remaining_r != '0) &&
-                 (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) &&
-                 (credit_r >= LAND_CNT_W'(burst_n));
+  assign issue_ready = !ar_valid_r && !drop_r && !i_stop && !i_start && (remaining_r != '0) &&
+                       (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) &&
+                       (credit_r >= LAND_CNT_W'(burst_n));
+  assign issue = issue_ready && !error_in;
+
+  // The beat's response reaches only the AR valid, the burst count and remaining_r, to keep the
+  // R port off the wide enables. Pointers and credits may then move for a burst that is not
+  // issued, which is harmless, because the beat clears remaining_r and START reloads them.
+  assign credit_kept = credit_r + LAND_CNT_W'(land_pop);
+  assign credit_issued = credit_kept - LAND_CNT_W'(burst_n);
 
   assign ar_fire = o_m_axi_arvalid && i_m_axi_arready;
 
@@ -128,19 +138,23 @@ module ty_fps_rd
       ar_valid_r    <= 1'b0;
     end else begin
       if (i_start) begin
-        next_ptr_r  <= i_addr[AXI_ADDR_W-1:BEAT_SHIFT];
+        next_ptr_r <= i_addr[AXI_ADDR_W-1:BEAT_SHIFT];
+      end else if (issue_ready) begin
+        next_ptr_r <= next_ptr_r + PTR_W'(burst_n);
+      end
+
+      if (i_start) begin
         remaining_r <= i_stride16 ? i_count : BEAT_W'(({1'b0, i_count} + 1'b1) >> 1);
       end else if (drop_r || i_stop || error_in) begin
         remaining_r <= '0;
-      end else if (issue) begin
-        next_ptr_r  <= next_ptr_r + PTR_W'(burst_n);
+      end else if (issue_ready) begin
         remaining_r <= remaining_r - BEAT_W'(burst_n);
       end
 
       if (i_start) begin
         credit_r <= LAND_CNT_W'(LAND_BEATS);
       end else begin
-        credit_r <= credit_r - (issue ? LAND_CNT_W'(burst_n) : '0) + LAND_CNT_W'(land_pop);
+        credit_r <= issue_ready ? credit_issued : credit_kept;
       end
 
       outstanding_r <= outstanding_r + OUT_CNT_W'(issue) - OUT_CNT_W'(r_fire && i_m_axi_rlast);
@@ -151,7 +165,7 @@ module ty_fps_rd
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (issue_ready) begin
       ar_ptr_r   <= next_ptr_r;
       ar_beats_r <= burst_n;
     end

@@ -50,6 +50,8 @@ module ty_fps_regs
   localparam int unsigned CNT_W = 32;
   localparam int unsigned CNT_INC_W = 2;
   localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;
+  localparam int unsigned READ_WORDS = 64;
+  localparam int unsigned READ_SEL_W = $clog2(READ_WORDS);
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(REG_ID >> 2);
@@ -102,13 +104,16 @@ module ty_fps_regs
   logic                                     write_start;
   logic                                     write_refused;
   logic                                     write_ok;
+  logic                                     write_job_ok;
   logic    [     WORD_W-1:0]                mode_word;
 
   // Read requests
+  logic                                     read_req;
   logic    [WORD_ADDR_W-1:0]                read_addr;
   logic    [     WORD_W-1:0]                read_data;
-  logic                                     read_counter_hit;
-  logic    [     WORD_W-1:0]                read_counter;
+  logic    [ READ_WORDS-1:0][   WORD_W-1:0] read_words;
+  logic    [ READ_WORDS-1:0]                read_hits;
+  logic                                     read_low;
   logic                                     read_mapped;
   logic    [            1:0]                read_resp;
 
@@ -116,6 +121,7 @@ module ty_fps_regs
   job_t                                     job_r;
   job_t                                     job_nxt;
   logic                                     start;
+  logic                                     start_r;
   logic                                     abort;
   logic                                     job_done;
   err_e                                     error_r;
@@ -206,13 +212,10 @@ module ty_fps_regs
       .o_wr_data       (write_data),
       .o_wr_strb       (write_strb),
       .i_wr_resp       (write_resp),
+      .o_rd_req        (read_req),
       .o_rd_addr       (read_addr),
       .i_rd_data       (read_data),
-      .i_rd_resp       (read_resp),
-      // verilator lint_off PINCONNECTEMPTY
-      // No register has a side effect on read
-      .o_rd_req        ()
-      // verilator lint_on PINCONNECTEMPTY
+      .i_rd_resp       (read_resp)
   );
 
   always_comb begin
@@ -228,11 +231,16 @@ module ty_fps_regs
   assign write_start = write_ctrl && write_data[CTRL_START];
   assign write_refused = !write_mapped || ((write_job || write_start) && i_busy);
   assign write_ok = write_now && !write_refused;
+
+  // A job register write is refused only while busy, so the job enables skip the full address
+  // decode of write_ok, which would lie on the port's input path
+  assign write_job_ok = write_now && !i_busy;
   assign write_resp = write_refused ? LITE_SLVERR : LITE_OKAY;
 
-  // START and ABORT pulses in the cycle of the write
-  assign start = write_ok && write_start;
-  assign abort = write_ok && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
+  // START and ABORT pulses in the cycle of the write. CTRL is always mapped, so the pulses skip
+  // the full address decode of write_ok, which would lie on the port's input path to every unit.
+  assign start = write_now && write_start && !i_busy;
+  assign abort = write_now && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
                  i_busy;
 
   // Job registers
@@ -242,7 +250,7 @@ module ty_fps_regs
 
   always_comb begin
     job_nxt = job_r;
-    if (write_ok && write_job) begin
+    if (write_job_ok) begin
       unique case (write_addr)
         ADDR_MODE: begin
           job_nxt.mode     = mode_e'(mode_word[MODE_MODE_LSB+:2]);
@@ -285,12 +293,19 @@ module ty_fps_regs
   // Outcome of the last job, taken when BUSY falls and cleared by START
   assign job_done = i_job_end && (i_job_error == ERR_NONE) && !i_job_aborted;
 
+  // START clears the outcome and the counters at the end of the next cycle, to keep the register
+  // port's write decode off their wide enables. Nothing reads them in that cycle, because the
+  // port owes the B response of START, and a bad job that ends in it still has its outcome taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_r   <= ERR_NONE;
-      aborted_r <= 1'b0;
-      result_r  <= '0;
-    end else if (start) begin
+      start_r <= 1'b0;
+    end else begin
+      start_r <= start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       error_r   <= ERR_NONE;
       aborted_r <= 1'b0;
       result_r  <= '0;
@@ -298,6 +313,11 @@ module ty_fps_regs
       error_r   <= i_job_error;
       aborted_r <= i_job_aborted;
       if (job_done) result_r <= i_result;
+      else if (start_r) result_r <= '0;
+    end else if (start_r) begin
+      error_r   <= ERR_NONE;
+      aborted_r <= 1'b0;
+      result_r  <= '0;
     end
   end
 
@@ -308,10 +328,10 @@ module ty_fps_regs
   always_comb begin
     irq_status_nxt = irq_status_r;
     irq_enable_nxt = irq_enable_r;
-    if (write_ok && write_strb[0] && (write_addr == ADDR_IRQ_STATUS)) begin
+    if (write_now && write_strb[0] && (write_addr == ADDR_IRQ_STATUS)) begin
       irq_status_nxt = irq_status_r & ~write_data[IRQ_W-1:0];
     end
-    if (write_ok && write_strb[0] && (write_addr == ADDR_IRQ_ENABLE)) begin
+    if (write_now && write_strb[0] && (write_addr == ADDR_IRQ_ENABLE)) begin
       irq_enable_nxt = write_data[IRQ_W-1:0];
     end
     irq_status_nxt = irq_status_nxt | irq_set;
@@ -352,9 +372,9 @@ module ty_fps_regs
   // Counters: START zeroes them, and each holds at its largest value. The events are registered
   // first, because they come from the memory handshakes, and a counter reads as its flops plus
   // the registered events, so that a read in the cycle after BUSY falls still sees the last
-  // cycle of the job.
+  // cycle of the job. START zeroes them through start_r, which clears cnt_value in the next cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n) begin
       cnt_inc_r <= '0;
     end else begin
       cnt_inc_r <= cnt_inc;
@@ -366,7 +386,9 @@ module ty_fps_regs
       cnt_top[counter] = &cnt_r[counter][CNT_W-1:CNT_INC_W];
       cnt_low[counter] = {1'b0, cnt_r[counter][CNT_INC_W-1:0]} +
                          (CNT_INC_W + 1)'(cnt_inc_r[counter]);
-      if (!cnt_top[counter]) begin
+      if (start_r) begin
+        cnt_value[counter] = '0;
+      end else if (!cnt_top[counter]) begin
         cnt_value[counter] = cnt_r[counter] + CNT_W'(cnt_inc_r[counter]);
       end else if (cnt_low[counter][CNT_INC_W]) begin
         cnt_value[counter] = '1;
@@ -377,60 +399,69 @@ module ty_fps_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n) begin
       cnt_r <= '0;
     end else begin
       cnt_r <= cnt_value;
     end
   end
 
-  // Read mux, from the values before this cycle's changes
+  // Read words, from the values before this cycle's changes. Every register lies in the first
+  // 64 words, so the read is one multiplexer on the low address bits.
   always_comb begin
-    read_counter_hit = 1'b0;
-    read_counter     = '0;
+    read_words = '0;
+    read_hits  = '0;
     for (int counter = 0; counter < COUNTERS; counter++) begin
-      if (read_addr == ADDR_COUNTERS + WORD_ADDR_W'(counter)) begin
-        read_counter_hit = 1'b1;
-        read_counter     = cnt_value[counter];
-      end
+      read_words[READ_SEL_W'(ADDR_COUNTERS)+READ_SEL_W'(counter)] = cnt_value[counter];
+      read_hits[READ_SEL_W'(ADDR_COUNTERS)+READ_SEL_W'(counter)]  = 1'b1;
     end
+    read_words[READ_SEL_W'(ADDR_ID)] = BLOCK_ID;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_BUSY] = i_busy;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_CLEARING] = i_clearing;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ABORTED] = aborted_r;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_PHASE_LSB+:3] = i_phase;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ERROR_LSB+:4] = error_r;
+    read_words[READ_SEL_W'(ADDR_IRQ_STATUS)] = WORD_W'(irq_status_r);
+    read_words[READ_SEL_W'(ADDR_IRQ_ENABLE)] = WORD_W'(irq_enable_r);
+    read_words[READ_SEL_W'(ADDR_MODE)] = mode_read(
+        job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride
+    );
+    read_words[READ_SEL_W'(ADDR_COUNT)] = job_r.count;
+    read_words[READ_SEL_W'(ADDR_START_INDEX)] = job_r.start_index;
+    read_words[READ_SEL_W'(ADDR_SAMPLES)] = job_r.samples;
+    read_words[READ_SEL_W'(ADDR_IN_ADDR_LO)] = job_r.in_addr[31:0];
+    read_words[READ_SEL_W'(ADDR_IN_ADDR_HI)] = WORD_W'(job_r.in_addr[AXI_ADDR_W-1:32]);
+    read_words[READ_SEL_W'(ADDR_VOX_ADDR_LO)] = job_r.vox_addr[31:0];
+    read_words[READ_SEL_W'(ADDR_VOX_ADDR_HI)] = WORD_W'(job_r.vox_addr[AXI_ADDR_W-1:32]);
+    read_words[READ_SEL_W'(ADDR_SMP_ADDR_LO)] = job_r.smp_addr[31:0];
+    read_words[READ_SEL_W'(ADDR_SMP_ADDR_HI)] = WORD_W'(job_r.smp_addr[AXI_ADDR_W-1:32]);
+    read_words[READ_SEL_W'(ADDR_RES_VOXELS)] = WORD_W'(result_r.voxels);
+    read_words[READ_SEL_W'(ADDR_RES_SAMPLES)] = WORD_W'(result_r.samples);
+    read_words[READ_SEL_W'(ADDR_RES_FLAGS)][FLAG_SHORT] = result_r.short_flag;
+    read_hits[READ_SEL_W'(ADDR_ID)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_CTRL)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_STATUS)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_IRQ_STATUS)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_IRQ_ENABLE)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_MODE)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_COUNT)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_START_INDEX)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_SAMPLES)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_IN_ADDR_LO)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_IN_ADDR_HI)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_VOX_ADDR_LO)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_VOX_ADDR_HI)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_SMP_ADDR_LO)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_SMP_ADDR_HI)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_RES_VOXELS)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_RES_SAMPLES)] = 1'b1;
+    read_hits[READ_SEL_W'(ADDR_RES_FLAGS)] = 1'b1;
   end
 
-  always_comb begin
-    read_data   = '0;
-    read_mapped = 1'b1;
-    if (read_counter_hit) begin
-      read_data = read_counter;
-    end else begin
-      unique case (read_addr)
-        ADDR_ID: read_data = BLOCK_ID;
-        ADDR_CTRL: read_data = '0;
-        ADDR_STATUS: begin
-          read_data[STATUS_BUSY] = i_busy;
-          read_data[STATUS_CLEARING] = i_clearing;
-          read_data[STATUS_ABORTED] = aborted_r;
-          read_data[STATUS_PHASE_LSB+:3] = i_phase;
-          read_data[STATUS_ERROR_LSB+:4] = error_r;
-        end
-        ADDR_IRQ_STATUS: read_data = WORD_W'(irq_status_r);
-        ADDR_IRQ_ENABLE: read_data = WORD_W'(irq_enable_r);
-        ADDR_MODE: read_data = mode_read(job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride);
-        ADDR_COUNT: read_data = job_r.count;
-        ADDR_START_INDEX: read_data = job_r.start_index;
-        ADDR_SAMPLES: read_data = job_r.samples;
-        ADDR_IN_ADDR_LO: read_data = job_r.in_addr[31:0];
-        ADDR_IN_ADDR_HI: read_data = WORD_W'(job_r.in_addr[AXI_ADDR_W-1:32]);
-        ADDR_VOX_ADDR_LO: read_data = job_r.vox_addr[31:0];
-        ADDR_VOX_ADDR_HI: read_data = WORD_W'(job_r.vox_addr[AXI_ADDR_W-1:32]);
-        ADDR_SMP_ADDR_LO: read_data = job_r.smp_addr[31:0];
-        ADDR_SMP_ADDR_HI: read_data = WORD_W'(job_r.smp_addr[AXI_ADDR_W-1:32]);
-        ADDR_RES_VOXELS: read_data = WORD_W'(result_r.voxels);
-        ADDR_RES_SAMPLES: read_data = WORD_W'(result_r.samples);
-        ADDR_RES_FLAGS: read_data[FLAG_SHORT] = result_r.short_flag;
-        default: read_mapped = 1'b0;
-      endcase
-    end
-  end
+  // Select the word
+  assign read_low = (read_addr[WORD_ADDR_W-1:READ_SEL_W] == '0);
+  assign read_data = read_low ? read_words[read_addr[READ_SEL_W-1:0]] : '0;
+  assign read_mapped = read_low && read_hits[read_addr[READ_SEL_W-1:0]];
 
   assign read_resp = read_mapped ? LITE_OKAY : LITE_SLVERR;
 
@@ -444,6 +475,25 @@ module ty_fps_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy |=> $stable(job_r));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !i_busy);
+  a_start_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start == (write_ok && write_start));
+  a_abort_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort == (write_ok && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
+                i_busy));
+  a_start_then_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> !read_req);
+  a_start_no_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> cnt_inc == '0);
+  a_job_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_now && write_job |-> write_ok == write_job_ok);
+  a_irq_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_now && (write_addr == ADDR_IRQ_STATUS || write_addr == ADDR_IRQ_ENABLE) |-> write_ok);
+  a_read_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_mapped == reg_hit(read_addr));
   a_abort_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> i_busy && !start);
   a_start_sets_busy :

@@ -93,7 +93,11 @@ module ty_fps_wr
   logic      [BURST_N_W-1:0] burst_n;
   logic                      burst_full;
   logic                      error_in;
+  logic                      issue_ready;
   logic                      issue;
+  logic                      start_r;
+  logic      [    PTR_W-1:0] vox_base_r;
+  logic      [    PTR_W-1:0] smp_base_r;
   logic                      aw_valid_r;
   rec_kind_e                 aw_kind_r;
   logic                      advance_r;
@@ -167,11 +171,14 @@ module ty_fps_wr
   assign burst_n = burst_full ? to_page : BURST_N_W'(waiting_r);
 
   // Issue a full burst, or what waits once the array is closed. A non-OKAY response in this
-  // cycle stops the next request as well.
+  // cycle stops the next request as well, but it reaches only the counts and valids: the AW
+  // register may load a burst that is not issued, which is harmless while its valid is low.
+  // START needs no term here, because it comes only while the writer is idle and nothing waits.
   assign error_in = i_m_axi_bvalid && (i_m_axi_bresp != AXI_RESP_OKAY);
-  assign issue = !aw_valid_r && !dropping && !i_start && !error_in && !b_error &&
-                 (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) && (waiting_r != '0) &&
-                 (burst_full || last_waiting_r);
+  assign issue_ready = !aw_valid_r && !dropping && !b_error &&
+                       (outstanding_r < OUT_CNT_W'(AXI_OUTSTANDING)) && (waiting_r != '0) &&
+                       (burst_full || last_waiting_r);
+  assign issue = issue_ready && !error_in;
 
   // Buffer occupancy and the closing record
   always_ff @(posedge i_clk) begin
@@ -205,15 +212,19 @@ module ty_fps_wr
     if (!i_rst_n) begin
       vox_ptr_r     <= '0;
       smp_ptr_r     <= '0;
+      start_r       <= 1'b0;
       advance_r     <= 1'b0;
       aw_valid_r    <= 1'b0;
       outstanding_r <= '0;
     end else begin
-      // Advance the array in the cycle after the issue, which cannot issue again because the
-      // AW register is still full
-      if (i_start) begin
-        vox_ptr_r <= i_vox_addr[AXI_ADDR_W-1:BEAT_SHIFT];
-        smp_ptr_r <= i_smp_addr[AXI_ADDR_W-1:BEAT_SHIFT];
+      // Load the arrays in the cycle after START from the addresses of the START cycle, which
+      // keeps the register port's write decode off the pointer enables. No burst can be issued
+      // before then. Advance the array in the cycle after the issue, which cannot issue again
+      // because the AW register is still full.
+      start_r <= i_start;
+      if (start_r) begin
+        vox_ptr_r <= vox_base_r;
+        smp_ptr_r <= smp_base_r;
       end else if (advance_r && (aw_kind_r == REC_SAMPLE)) begin
         smp_ptr_r <= smp_ptr_r + PTR_W'(aw_beats_r);
       end else if (advance_r) begin
@@ -229,7 +240,12 @@ module ty_fps_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    vox_base_r <= i_vox_addr[AXI_ADDR_W-1:BEAT_SHIFT];
+    smp_base_r <= i_smp_addr[AXI_ADDR_W-1:BEAT_SHIFT];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_ready) begin
       aw_ptr_r   <= ptr;
       aw_beats_r <= burst_n;
       aw_kind_r  <= kind_r;
@@ -369,6 +385,10 @@ module ty_fps_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_vrec_valid && i_srec_valid));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+  a_start_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issue);
+  a_load_before_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> !issue && !advance_r);
   a_no_issue_while_advancing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> !issue);
   a_one_kind :
