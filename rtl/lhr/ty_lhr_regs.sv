@@ -118,6 +118,9 @@ module ty_lhr_regs
   logic                                         write_illegal;
   logic                                         write_refused;
   logic                                         write_ok;
+  logic                                         write_cfg;
+  logic                                         start_now;
+  logic                                         stop_now;
 
   // Read requests
   logic      [  WORD_ADDR_W-1:0]                read_addr;
@@ -262,8 +265,15 @@ module ty_lhr_regs
   assign write_refused = !write_mapped || (write_config && enable_r) || write_illegal ||
                          (enable_set && busy);
   assign write_ok = write_now && !write_refused;
-  assign cnt_clear = write_ok && (write_addr == ADDR_CTRL) && write_strb[0] &&
-                     write_data[CTRL_CNT_CLEAR];
+
+  // A configuration write is refused only while enabled or for an illegal value, and a write to
+  // CTRL only for a start while busy. The wide enables therefore skip the full decode of
+  // write_ok, which would lie on the port's input path.
+  assign write_cfg = write_now && !enable_r;
+  assign start_now = write_now && enable_set && !busy;
+  assign stop_now = write_now && enable_clear;
+  assign cnt_clear = write_now && !(enable_set && busy) && (write_addr == ADDR_CTRL) &&
+                     write_strb[0] && write_data[CTRL_CNT_CLEAR];
 
   assign write_resp = write_refused ? RESP_SLVERR : RESP_OKAY;
 
@@ -272,7 +282,7 @@ module ty_lhr_regs
 
   always_comb begin
     cfg_nxt = cfg_r;
-    if (write_ok && write_chan) begin
+    if (write_cfg && write_chan) begin
       unique case (write_addr[CHAN_FIELD_W-1:0])
         FIELD_RANGE_OFFSET: begin
           cfg_nxt.chan[write_addr[CHAN_SEL_W-1:CHAN_FIELD_W]].range_offset = RANGE_OFFSET_W
@@ -292,7 +302,7 @@ module ty_lhr_regs
         end
         default: ;
       endcase
-    end else if (write_ok) begin
+    end else if (write_cfg) begin
       unique case (write_addr)
         ADDR_CHAN_ENABLE: begin
           cfg_nxt.chan_enable =
@@ -302,7 +312,7 @@ module ty_lhr_regs
           cfg_nxt.gate_start = TDC_W'(merge(WORD_W'(cfg_r.gate_start), write_data, write_mask));
         end
         ADDR_BIN_SHIFT: if (write_strb[0]) cfg_nxt.bin_shift = write_data[BIN_SHIFT_W-1:0];
-        ADDR_NUM_RETURNS: cfg_nxt.num_returns = num_returns_word;
+        ADDR_NUM_RETURNS: if (!write_illegal) cfg_nxt.num_returns = num_returns_word;
         ADDR_WEIGHT_LO: begin
           for (int tap = 0; tap < WEIGHT_LO_TAPS; tap++) begin
             if (write_strb[tap]) cfg_nxt.weight[tap] = write_data[BYTE_W*tap+:WEIGHT_W];
@@ -331,7 +341,7 @@ module ty_lhr_regs
         ADDR_RING_BASE_HI: begin
           if (write_strb[0]) cfg_nxt.ring_base[AXI_ADDR_W-1:32] = write_data[RING_BASE_HI_W-1:0];
         end
-        ADDR_RING_SIZE: cfg_nxt.ring_size = ring_size_word;
+        ADDR_RING_SIZE: if (!write_illegal) cfg_nxt.ring_size = ring_size_word;
         default: ;
       endcase
     end
@@ -359,12 +369,12 @@ module ty_lhr_regs
       err_index_r <= '0;
       rd_index_r  <= '0;
     end else begin
-      start_r <= write_ok && enable_set;
-      stop_r  <= write_ok && enable_clear;
-      if (write_ok && (enable_set || enable_clear)) enable_r <= enable_set;
+      start_r <= start_now;
+      stop_r  <= stop_now;
+      if (start_now || stop_now) enable_r <= enable_set;
 
       // Capture the first bus error; a start leaves the halt
-      if (write_ok && enable_set) begin
+      if (start_now) begin
         halted_r    <= 1'b0;
         err_resp_r  <= RESP_OKAY;
         err_index_r <= '0;
@@ -374,8 +384,8 @@ module ty_lhr_regs
         err_index_r <= i_wr_stat.wr_index;
       end
 
-      if (write_ok && enable_set) rd_index_r <= '0;
-      else if (write_ok && write_addr == ADDR_RING_RD) begin
+      if (start_now) rd_index_r <= '0;
+      else if (write_now && write_addr == ADDR_RING_RD) begin
         rd_index_r <= merge(rd_index_r, write_data, write_mask);
       end
     end
@@ -389,10 +399,10 @@ module ty_lhr_regs
   always_comb begin
     irq_status_nxt = irq_status_r;
     irq_enable_nxt = irq_enable_r;
-    if (write_ok && write_strb[0] && write_addr == ADDR_IRQ_STATUS) begin
+    if (write_now && write_strb[0] && write_addr == ADDR_IRQ_STATUS) begin
       irq_status_nxt = irq_status_r & ~write_data[IRQ_W-1:0];
     end
-    if (write_ok && write_strb[0] && write_addr == ADDR_IRQ_ENABLE) begin
+    if (write_now && write_strb[0] && write_addr == ADDR_IRQ_ENABLE) begin
       irq_enable_nxt = write_data[IRQ_W-1:0];
     end
     irq_status_nxt = irq_status_nxt | irq_set;
@@ -513,6 +523,18 @@ module ty_lhr_regs
     write_ok && enable_set |-> !i_wr_stat.error && !i_wr_stat.busy);
   a_config_static :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r |=> $stable(cfg_r));
+  a_ctrl_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_now == (write_ok && enable_set) && stop_now == (write_ok && enable_clear) &&
+    cnt_clear == (write_ok && (write_addr == ADDR_CTRL) && write_strb[0] &&
+                  write_data[CTRL_CNT_CLEAR]));
+  a_plain_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_now && (write_addr == ADDR_RING_RD || write_addr == ADDR_IRQ_STATUS ||
+                  write_addr == ADDR_IRQ_ENABLE) |-> write_ok);
+  a_config_write_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_now && write_config |-> write_ok == (write_cfg && !write_illegal));
   a_start_stop_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_r && stop_r));
   a_irq_set_wins :
