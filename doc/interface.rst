@@ -569,32 +569,32 @@ parity of ``K and M_t,i``, the XOR of the key bits that the mask selects.
      - M_0,i (table 0)
      - M_1,i (table 1)
    * - 0
-     - 0x1BB5_11F5_FC5A
-     - 0x8CA7_FEB1_97EA
+     - 0xFE1D_1CFA_EA28
+     - 0x8DB9_4ED2_AE45
    * - 1
-     - 0x7E7E_9DD8_731D
-     - 0x0972_FD09_B340
+     - 0xB528_4070_347B
+     - 0xA61B_8D78_0701
    * - 2
-     - 0x285B_1741_7D4E
-     - 0x7A48_A839_804F
+     - 0x42BE_345E_1FD8
+     - 0x87B6_AE6C_083A
    * - 3
-     - 0x336A_3315_D12F
-     - 0xF33B_9F19_5B97
+     - 0x217A_788D_64B8
+     - 0x11A4_31A9_53D6
    * - 4
-     - 0xECC8_5D53_E7D6
-     - 0x6C98_DC01_8616
+     - 0x421F_2B96_9463
+     - 0x1FD6_2C5A_F6C8
    * - 5
-     - 0x8CAE_41A0_F9B3
-     - 0xB565_A9FE_5144
+     - 0x5E76_ACAF_1D51
+     - 0xD103_44B3_A296
    * - 6
-     - 0x7001_26D4_3C85
-     - 0xE2F3_66EF_86A3
+     - 0x6F78_9C5E_2ECF
+     - 0x9202_B148_1552
    * - 7
-     - 0x8929_22C2_1505
-     - 0x2A25_213C_786D
+     - 0x6F04_D1A5_49CA
+     - 0x3DDD_6074_0D3A
    * - 8
-     - 0xDE68_BD11_914C
-     - 0xA995_EBF2_416F
+     - 0xA27B_14C8_1458
+     - 0xEE36_0A03_81E4
 
 The voxel's bucket in choice table t is row ``row_t`` of that table in its
 bank, and its bucket number is ``(bank x 2 + t) x 512 + row_t``. The table
@@ -612,23 +612,23 @@ below gives a few voxels worked through the rule.
    * - (1, 0, 0)
      - 0x0000_0000_0001
      - 1
-     - 1,258 (row 234)
-     - 1,996 (row 460)
+     - 1,138 (row 114)
+     - 1,539 (row 3)
    * - (1, 2, 3)
      - 0x0003_0002_0001
      - 2
-     - 2,193 (row 145)
-     - 2,830 (row 270)
+     - 2,090 (row 42)
+     - 2,791 (row 231)
    * - (-1, 30, -7)
      - 0xFFF9_001E_FFFF
      - 2
-     - 2,162 (row 114)
-     - 3,061 (row 501)
+     - 2,078 (row 30)
+     - 2,947 (row 387)
    * - (-32768, 32767, 5)
      - 0x0005_7FFF_8000
      - 0
-     - 7 (row 7)
-     - 591 (row 79)
+     - 20 (row 20)
+     - 628 (row 116)
 
 A voxel already present in either bucket or in the stash has its count
 incremented. A new voxel goes to the bucket with fewer entries, table 0 on a

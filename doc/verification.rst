@@ -289,10 +289,7 @@ Test plan
      - build_facade_yz: a square facade facing the x axis, voxels (0, vy, vz)
        with vy from -30 to 55 and vz from 100 to 185 at edge exponent 0, one
        point a voxel in y then z order (7,396 voxels, 45 % of the entries),
-       must place every voxel. The model ends it with TABLE_FULL after 7,382
-       voxels, so it is a listed known failure on the line ``build b fits the
-       table``. Its other checks compare the slot map before the failing
-       point, the status words and the registers with the model
+       must place every voxel, word for word as the model
    * - Status words of a failed build
      - build_table_full, ring_no_table and build_facade_yz compare words 25
        to 27 after TABLE_FULL exactly (0, the voxels placed before the

@@ -34,10 +34,10 @@ class HashTests(unittest.TestCase):
 
     def test_placement_examples(self):
         # Worked examples of the interface specification, Hash placement
-        examples = [((1, 0, 0), 0x0000_0000_0001, 1, 1258, 1996),
-                    ((1, 2, 3), 0x0003_0002_0001, 2, 2193, 2830),
-                    ((-1, 30, -7), 0xFFF9_001E_FFFF, 2, 2162, 3061),
-                    ((-32768, 32767, 5), 0x0005_7FFF_8000, 0, 7, 591)]
+        examples = [((1, 0, 0), 0x0000_0000_0001, 1, 1138, 1539),
+                    ((1, 2, 3), 0x0003_0002_0001, 2, 2090, 2791),
+                    ((-1, 30, -7), 0xFFF9_001E_FFFF, 2, 2078, 2947),
+                    ((-32768, 32767, 5), 0x0005_7FFF_8000, 0, 20, 628)]
         for voxel, key, bank, first, second in examples:
             self.assertEqual(tm.voxel_key(*voxel), key)
             got_bank, row0, row1 = tm.hash_place(*voxel)

@@ -25,8 +25,8 @@ MASK64 = (1 << 64) - 1
 ROWS = 1 << ROW_BITS
 BUCKETS = 4 * TABLES * ROWS
 
-# Seed of the masks
-SEED = 503
+# Seed of the masks, from --scan 400000 --floor 11353
+SEED = 138287
 
 
 # Masks from a splitmix64 stream

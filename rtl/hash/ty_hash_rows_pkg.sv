@@ -6,29 +6,29 @@ package ty_hash_rows_pkg;
   localparam int unsigned ROW_MASK_BITS = 9;
   localparam int unsigned ROW_KEY_W = 48;
 
-  // Row bit i of table t is the parity of the key {z, y, x} and ROW_MASKS[t][i], seed 503
+  // Row bit i of table t is the parity of the key {z, y, x} and ROW_MASKS[t][i], seed 138287
   localparam logic [ROW_KEY_W-1:0] ROW_MASKS[2][ROW_MASK_BITS] = '{
       '{
-          48'h1BB5_11F5_FC5A,
-          48'h7E7E_9DD8_731D,
-          48'h285B_1741_7D4E,
-          48'h336A_3315_D12F,
-          48'hECC8_5D53_E7D6,
-          48'h8CAE_41A0_F9B3,
-          48'h7001_26D4_3C85,
-          48'h8929_22C2_1505,
-          48'hDE68_BD11_914C
+          48'hFE1D_1CFA_EA28,
+          48'hB528_4070_347B,
+          48'h42BE_345E_1FD8,
+          48'h217A_788D_64B8,
+          48'h421F_2B96_9463,
+          48'h5E76_ACAF_1D51,
+          48'h6F78_9C5E_2ECF,
+          48'h6F04_D1A5_49CA,
+          48'hA27B_14C8_1458
       },
       '{
-          48'h8CA7_FEB1_97EA,
-          48'h0972_FD09_B340,
-          48'h7A48_A839_804F,
-          48'hF33B_9F19_5B97,
-          48'h6C98_DC01_8616,
-          48'hB565_A9FE_5144,
-          48'hE2F3_66EF_86A3,
-          48'h2A25_213C_786D,
-          48'hA995_EBF2_416F
+          48'h8DB9_4ED2_AE45,
+          48'hA61B_8D78_0701,
+          48'h87B6_AE6C_083A,
+          48'h11A4_31A9_53D6,
+          48'h1FD6_2C5A_F6C8,
+          48'hD103_44B3_A296,
+          48'h9202_B148_1552,
+          48'h3DDD_6074_0D3A,
+          48'hEE36_0A03_81E4
       }
   };
 

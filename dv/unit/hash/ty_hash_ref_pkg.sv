@@ -31,26 +31,26 @@ package ty_hash_ref_pkg;
   // Row masks of the interface specification, bit i of table t in ROW_MASK[t][i]
   localparam longint unsigned ROW_MASK[2][9] = '{
       '{
-          64'h1BB5_11F5_FC5A,
-          64'h7E7E_9DD8_731D,
-          64'h285B_1741_7D4E,
-          64'h336A_3315_D12F,
-          64'hECC8_5D53_E7D6,
-          64'h8CAE_41A0_F9B3,
-          64'h7001_26D4_3C85,
-          64'h8929_22C2_1505,
-          64'hDE68_BD11_914C
+          64'hFE1D_1CFA_EA28,
+          64'hB528_4070_347B,
+          64'h42BE_345E_1FD8,
+          64'h217A_788D_64B8,
+          64'h421F_2B96_9463,
+          64'h5E76_ACAF_1D51,
+          64'h6F78_9C5E_2ECF,
+          64'h6F04_D1A5_49CA,
+          64'hA27B_14C8_1458
       },
       '{
-          64'h8CA7_FEB1_97EA,
-          64'h0972_FD09_B340,
-          64'h7A48_A839_804F,
-          64'hF33B_9F19_5B97,
-          64'h6C98_DC01_8616,
-          64'hB565_A9FE_5144,
-          64'hE2F3_66EF_86A3,
-          64'h2A25_213C_786D,
-          64'hA995_EBF2_416F
+          64'h8DB9_4ED2_AE45,
+          64'hA61B_8D78_0701,
+          64'h87B6_AE6C_083A,
+          64'h11A4_31A9_53D6,
+          64'h1FD6_2C5A_F6C8,
+          64'hD103_44B3_A296,
+          64'h9202_B148_1552,
+          64'h3DDD_6074_0D3A,
+          64'hEE36_0A03_81E4
       }
   };
 
