@@ -65,9 +65,13 @@ Register port
 ~~~~~~~~~~~~~
 
 The slave handles one transaction at a time. A write needs both its AW and W
-beats, which may arrive in either order or together. When a write and a read
-are both presented to an idle slave in the same cycle, the write is taken
-first. Byte strobes are honoured per byte on every read-write register.
+beats, which may arrive in either order or together. A read that is presented
+to an idle slave together with AW, W or both is taken in the same cycle and
+waits. The slave completes that write first, taking only its missing half
+meanwhile, and reads the register in the first cycle after the write's B has
+been taken, so the read returns the value that the write left. ARREADY
+depends only on the slave's own state, because a path from AWVALID or WVALID
+to ARREADY cannot meet the port budgets. Byte strobes are honoured per byte on every read-write register.
 Address bits 1:0 are ignored, so every address names a whole register. An
 address that is not in the register map answers SLVERR, and a read of it
 returns zero. A write to a read-only register is ignored and answers OKAY.

@@ -107,9 +107,10 @@ the write in the cycle in which it has both. ``ty_lhr_regs`` performs it at
 the end of that cycle and returns OKAY or SLVERR in the same cycle. ``bvalid``
 rises in the next cycle, which is the first cycle to see the new value. AW
 and W are not taken while a response is pending. ``arready`` is low while a
-write is open or while ``awvalid`` or ``wvalid`` is high, so a write presented
-together with a read goes first. The read multiplexer decodes the address in
-the cycle in which it is taken, and the slave registers its data and
+write is open, and a read taken beside an AW or W is held until that write's
+B has been taken, so the write goes first and ``arready`` comes from
+registers alone. The read multiplexer decodes the address in the cycle in
+which the read is made, and the slave registers its data and
 response. Every ready and valid output of the slave is low in reset. Address
 bits 1:0 are not decoded, so an unaligned address reaches the word that
 contains it.

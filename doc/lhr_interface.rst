@@ -95,9 +95,13 @@ Register port
 ~~~~~~~~~~~~~
 
 The slave handles one transaction at a time. A write needs both its AW and W
-beats, which may arrive in either order or together. When a write and a read
-are both presented to an idle slave in the same cycle, the write is taken
-first. Byte strobes are honoured per byte. Address bits 1:0 are ignored, so
+beats, which may arrive in either order or together. A read that is presented
+to an idle slave together with AW, W or both is taken in the same cycle and
+waits. The slave completes that write first, taking only its missing half
+meanwhile, and reads the register in the first cycle after the write's B has
+been taken, so the read returns the value that the write left. ARREADY
+depends only on the slave's own state, because a path from AWVALID or WVALID
+to ARREADY cannot meet the port budgets. Byte strobes are honoured per byte. Address bits 1:0 are ignored, so
 every address names a whole register. An address outside the register
 map answers SLVERR, and a read of it returns zero. A write to a read-only
 register is ignored and answers OKAY. Bits that the map does not name read
@@ -106,8 +110,9 @@ as zero and ignore writes.
 A write takes effect at the clock edge that ends the cycle in which its
 address and data have both been taken, so the cycle in which ``bvalid``
 first rises is the first cycle that sees the new value. A read returns the
-value that the register holds in the cycle in which its address is taken,
-before any change made at the end of that cycle.
+value that the register holds in the cycle in which the register is read,
+before any change made at the end of that cycle. That is the cycle its
+address is taken unless the read waits behind a write as above.
 
 Reset
 ~~~~~
