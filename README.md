@@ -36,9 +36,9 @@ section at the end of this file.
 - Build job: arithmetic-shift quantization with an edge exponent of 0 to 15,
   a 16,384-entry hash table of two-choice 4-way buckets with a 16-entry
   stash, banked by coordinate sum and placed by generated row masks so that
-  walls and planes fill it as evenly as random keys, one insert a cycle,
-  contiguous page runs from an allocation walk, slot map and coordinate
-  blocks.
+  walls, planes and facades of half the entries build like random keys, one
+  insert a cycle, contiguous page runs from an allocation walk, slot map and
+  coordinate blocks.
 - Attention job: 27-neighbor expansion with the 256-candidate cap, a
   128-page KV cache with 16 outstanding fills, 16 distance lanes, a bitonic
   top-k selector for k of 8, 16 or 32 that merges one block a cycle,
@@ -158,7 +158,7 @@ at commit a61011d, which holds the RTL of every repair listed here.
 | Selector, back-to-back 14-block queries | 16 cycles | 14.00 | make test (unit topk) |
 | Hash inserts a cycle: random, one-bank, vertical line in order and 9,000 random distinct voxels | 1 | 1.000 on each | make test (unit hash) |
 | Build count pass at the bus, memory answering in one cycle: 9,000 random distinct voxels and a line of 1,024 | N + 64 cycles (9,064 and 1,088) | 9,024 and 1,052 cycles | make test (build_count_random, build_count_line) |
-| Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0 and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_random_half) |
+| Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0, a facade of 7,396 facing the x axis and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_facade_yz, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.59 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit aa37cff | make coverage |
@@ -205,15 +205,16 @@ at commit a61011d, which holds the RTL of every repair listed here.
   does not. The accuracy tests are listed known failures. The target tests
   print the same measure and reach up to 33,390 ulp on a near-zero output
   (target_mac_cluster).
-- Walls, ground planes, box shells, solid cubes, lines and random keys of
-  up to 9,128 voxels build at any position tried. Grown past the table, these
-  shapes end with TABLE_FULL at 11,353 to 15,393 voxels and random keys at
-  about 11,600 (71 % of the entries) (`python3 rtl/hash/gen_ty_hash_rows.py
-  --table`, which replays the placement rule). Voxels whose coordinate sums
-  are all even use two of the four banks and end at 5,800 to 8,200, for
-  example a frame of even coordinates at E = 0. Voxels that share one value
-  of (vx + vy + vz) mod 4, such as a line along (1, -1, 0), use one bank and
-  end at 3,200 to 4,100.
+- Frames of up to half the entries build at every position tried: walls,
+  ground planes, box shells, solid cubes, lines, a facade facing the x axis,
+  squares in each plane and random keys (`python3
+  rtl/hash/gen_ty_hash_rows.py --table`, which replays the placement rule).
+  Grown past the table, these shapes end with TABLE_FULL at 11,730 to 16,384
+  voxels and random keys at about 11,800 (72 % of the entries). Voxels whose
+  coordinate sums are all even use two of the four banks and end at 6,928 to
+  8,208, for example a frame of even coordinates at E = 0. Voxels that share
+  one value of (vx + vy + vz) mod 4, such as a line along (1, -1, 0), use one
+  bank and end at 3,121 to 3,792.
 - The write master's ordering and W-channel proofs are bounded (depth 11
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
