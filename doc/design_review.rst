@@ -597,6 +597,18 @@ bank of every neighbor and the insert rate held.
      - The failing point and every later one get no slot word from the
        count pass and raise no further error.
      - build_table_full
+   * - HP-07
+     - A square facade facing the x axis, voxels (0, vy, vz) with vy from -30
+       to 55 and vz from 100 to 185 (7,396 voxels, 45 % of the entries), ends
+       with TABLE_FULL after 7,382 voxels. In the banks where vy + vz is odd
+       the masks of seed 503 reach only 256 of table 0's 512 rows for this
+       set, and 16 of 64 windows of 8,192 voxels in that plane fail. Found by
+       a placement written from the interface specification alone.
+     - Missed capacity
+     - The generator also requires the facade, squares in each plane at many
+       offsets, and lines, walls, planes and slabs in every axis order to
+       build at every moved place. Seed 138287 is the one kept.
+     - build_facade_yz; ``python3 rtl/hash/gen_ty_hash_rows.py --table``
 
 Tychy-LHR review
 ----------------
