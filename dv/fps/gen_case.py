@@ -490,7 +490,7 @@ class Case:
             self.read(name, 0, READ_MASK[name])
         self.read("CTRL", 0, 0xFFFF_FFFF)
 
-        # A write and a read of one register together: the write is taken first
+        # A write and a read of one register together, which must read the written value
         for name in ("COUNT", "IRQ_ENABLE", "MODE"):
             value = int(self.rng.integers(0, 1 << 32))
             self.add("write_read", hx(REG[name]), hx(value), hx(READ_MASK[name]))
