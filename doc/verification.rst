@@ -232,7 +232,8 @@ Test plan
        reset_build (14,000 cycles after the doorbell, in the placement pass
        of this scene). Each of these four presents a register write and a
        read together in the first cycle after reset, expects the write to be
-       taken in that cycle and the read after it, reads every register,
+       taken in that cycle and the read to be answered after the write's B
+       with the value the write left, reads every register,
        compares memory with the reset rule, then runs the build and the
        attention job again and checks them against the model. ring_reset
        does not compare memory with the rule
