@@ -69,11 +69,6 @@ endif
 # Repair hold 20 ps past zero, because the final extraction moved hold at BC by a few ps from the routing estimate
 export HOLD_SLACK_MARGIN = 20
 
-# The final extraction of ty_fps_vox moved the hold of its o_pt_valid port at BC by 26 ps, to -6.2 ps
-ifeq ($(DESIGN_NAME),ty_fps_vox)
-  export HOLD_SLACK_MARGIN = 40
-endif
-
 # Time the reset, and refer every port to a register's clock, from clock tree synthesis on. The flow
 # drops SDC_FILE before that stage, so the script finds the block's budgets by a name of its own.
 export PRE_CTS_TCL = $(SYN_DIR)/port_timing.tcl
