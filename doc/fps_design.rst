@@ -144,9 +144,9 @@ Memories
 
 Every memory reads with one cycle of latency, and its wrapper holds the word
 of the last read until the next read (Tychy-PTA design, section Memories).
-The finish pass waits with its read data and relies on this hold, which the
-wrapper and not the macro provides. The wide port of the store adds a row
-register of its own (see Point store and distance lanes).
+The lanes take the upper half of a store row a cycle after its read, and the
+finish pass waits with its read data, so both rely on this hold, which the
+wrapper and not the macro provides.
 
 Entry i of the store sits in bank i mod 32, row i / 64, and in the upper half
 of the row when bit 5 of i is set. A store entry holds either the sampling
@@ -261,28 +261,17 @@ alone, which keeps the accumulation port's bank decode off the macros' data
 pins. The store captures the point of entry ``capture_index`` as the entry
 is taken, so the lanes can use it from the next cycle.
 
-A wide read returns through an 8,192-bit row register in the store. The
-register is loaded in the cycle after the read, from the macros' read data,
-and holds the row until the cycle after the next wide read. The wide read
-port therefore leaves the store from flops, and a wide read has two cycles
-of latency. The accumulation port keeps one cycle of latency and is
-selected from the bank wrappers' read data.
-
-``ty_fps_lanes`` reads row r of every bank in one cycle, presents the lower
-halves (entries 64r to 64r + 31) to the 32 lanes two cycles later, when the
-store's row register holds them, and the upper halves in the cycle after
-that. Each lane has three stages: the differences to the newest sample, the
+``ty_fps_lanes`` reads row r of every bank in one cycle and presents the
+lower halves (entries 64r to 64r + 31) to the 32 lanes in the next cycle and
+the upper halves in the cycle after, while the bank wrappers still hold the
+read data. Each lane has three stages: the differences to the newest sample, the
 three 17 x 17 squares, and the sum of the squares together with its order
 against the stored distance, taken from one carry chain. The minimum leaves
 the third stage through a 2:1 multiplexer, both to the write-back and to the
-argmax tree. The lower half waits in a register, the upper half is
-registered as it leaves the lanes, and the row is written back in the next
-cycle, seven cycles after its read. The banks read on every other cycle, so
-a write-back must fall an odd number of cycles after its read. The upper
-half leaves the lanes six cycles after the read, and the register on it
-moves the write off the next read's cycle. The write data and row therefore
-leave the lanes from flops. Only banks whose lower entry lies below C are
-written, and a ``stop`` drops a write-back in its own cycle.
+argmax tree. The lower half waits one cycle in a register and the row is
+written back with its upper half, five cycles after its read, which is odd,
+so writes and reads never meet. Only banks whose lower entry lies below C
+are written.
 
 The argmax tree has one level of 34-bit comparisons a stage (five stages)
 and carries each node's distance, lane and point. The lower lane wins a tie
@@ -290,11 +279,11 @@ in the tree, and the running best of the iteration takes a later group only
 on a strictly larger distance, so the lowest index wins. The best entry
 moves to a two-record queue and becomes the newest sample in the same cycle,
 and the next iteration's first read is issued in that cycle. An iteration
-therefore takes 2 ceil(C / 64) + 10 cycles, which is ceil(C / 32) + 10, or
-ceil(C / 32) + 11 when the last row holds no upper-half entry. The lanes
+therefore takes 2 ceil(C / 64) + 9 cycles, which is ceil(C / 32) + 9, or
+ceil(C / 32) + 10 when the last row holds no upper-half entry. The lanes
 stall only when both queued records are still waiting for the writer.
 
-.. list-table:: Sampling rate in the lanes testbench (make test-fps-unit, commit b6665cf), writer always ready
+.. list-table:: Sampling rate in the lanes testbench (make test-fps-unit, commit e0e679e), writer always ready
    :header-rows: 1
    :widths: 20 20 30 30
 
@@ -304,20 +293,20 @@ stall only when both queued records are still waiting for the writer.
      - Target
    * - 1,024
      - 24
-     - 40.4
+     - 39.4
      - 48
    * - 2,080
      - 12
-     - 69.9
+     - 69.0
      - 81
    * - 16,384
      - 4
-     - 392.2
+     - 391.5
      - 528
 
 The testbench counts cycles from ``smp_start`` to ``smp_done``, so record 0,
 which needs no iteration, lowers the figure for a small T. At T = 4 and
-C = 16,384 it takes 1,569 cycles, three iterations of 522 cycles and three
+C = 16,384 it takes 1,566 cycles, three iterations of 521 cycles and three
 more.
 
 Control, reader and writer
