@@ -65,8 +65,6 @@ module ty_fps_lanes
   logic       [STORE_ROW_W-1:0]             rd_row_r;
   logic                                     rd_issue;
   logic       [STORE_ROW_W-1:0]             rd_row;
-  logic                                     capture_r;
-  logic       [STORE_ROW_W-1:0]             capture_row_r;
   logic                                     lower_r;
   logic                                     upper_r;
   logic       [STORE_ROW_W-1:0]             lower_row_r;
@@ -95,10 +93,6 @@ module ty_fps_lanes
   logic                                     out_upper;
   fps_entry_t [      LANES-1:0]             lower_entry_r;
   lane_mask_t                               lower_mask_r;
-  logic                                     wr_valid_r;
-  logic       [STORE_ROW_W-1:0]             wr_row_r;
-  lane_mask_t                               wr_mask_r;
-  fps_entry_t [      LANES-1:0]             upper_entry_r;
 
   // Tree output
   logic                                     tree_valid;
@@ -208,7 +202,6 @@ module ty_fps_lanes
       rd_active_r <= 1'b0;
       rd_gap_r    <= 1'b0;
       rd_row_r    <= '0;
-      capture_r   <= 1'b0;
       lower_r     <= 1'b0;
       upper_r     <= 1'b0;
     end else begin
@@ -219,23 +212,21 @@ module ty_fps_lanes
       end else begin
         rd_gap_r <= 1'b0;
       end
-      capture_r <= rd_issue;
-      lower_r   <= capture_r;
-      upper_r   <= lower_r;
+      lower_r <= rd_issue;
+      upper_r <= lower_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    capture_row_r <= rd_row;
-    lower_row_r   <= capture_row_r;
-    upper_row_r   <= lower_row_r;
+    lower_row_r <= rd_row;
+    upper_row_r <= lower_row_r;
   end
 
   assign o_rd_en  = rd_issue && !i_stop;
   assign o_rd_row = rd_row;
 
-  // Present the lower half of a row two cycles after its read, once the store's row register
-  // holds it, and the upper half in the next cycle
+  // Present the lower half of a row in the cycle after its read and the upper half in the next,
+  // while the bank wrappers still hold the read data
   assign in_valid = lower_r || upper_r;
   assign in_group = upper_r ? {upper_row_r, 1'b1} : {lower_row_r, 1'b0};
   assign in_last  = upper_r && (upper_row_r == last_row_r);
@@ -289,7 +280,8 @@ module ty_fps_lanes
     end
   end
 
-  // Keep the lower half of the row
+  // Hold the lower half for one cycle, then write the row back with its upper half. The upper
+  // half leaves the lanes an odd number of cycles after the read, so the write never meets a read.
   always_ff @(posedge i_clk) begin
     if (out_valid && !out_upper) begin
       lower_entry_r <= out_entry;
@@ -297,30 +289,14 @@ module ty_fps_lanes
     end
   end
 
-  // Register the upper half and write the row back in the next cycle. The upper half leaves the
-  // lanes six cycles after the read, so this register puts the write on the odd cycle between
-  // two reads. The lower half is not overwritten until the cycle of the write.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_stop) wr_valid_r <= 1'b0;
-    else wr_valid_r <= out_valid && out_upper;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_valid && out_upper) begin
-      wr_row_r      <= stage_group_r[STAGES-1][GROUP_W-1:1];
-      wr_mask_r     <= lower_mask_r;
-      upper_entry_r <= out_entry;
-    end
-  end
-
   always_comb begin
     for (int b = 0; b < STORE_BANKS; b++) begin
-      o_wr_en[b] = wr_valid_r && wr_mask_r[b] && !i_stop;
-      o_wdata[b] = {upper_entry_r[b], lower_entry_r[b]};
+      o_wr_en[b] = out_valid && out_upper && lower_mask_r[b] && !i_stop;
+      o_wdata[b] = {out_entry[b], lower_entry_r[b]};
     end
   end
 
-  assign o_wr_row = wr_row_r;
+  assign o_wr_row = stage_group_r[STAGES-1][GROUP_W-1:1];
 
   // Argmax over the iteration
   ty_fps_lanes_argmax u_argmax (
@@ -404,8 +380,8 @@ module ty_fps_lanes
   // Nothing streams once the last record is produced
   a_quiet_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-      o_rec_valid && o_rec.last |-> !rd_active_r && !capture_r && !in_valid &&
-      stage_valid_r == '0 && !wr_valid_r && !tree_valid && !best_done_r);
+      o_rec_valid && o_rec.last |-> !rd_active_r && !in_valid && stage_valid_r == '0 &&
+      !tree_valid && !best_done_r);
 `endif
 
 endmodule

@@ -51,10 +51,6 @@ module ty_fps_store
   bank_mask_t                                      acc_busy;
   logic       [STORE_BANK_W-1:0]                   acc_rd_bank_r;
 
-  // Wide port
-  logic                                            wide_read_r;
-  logic       [ STORE_BANKS-1:0][STORE_WORD_W-1:0] wide_rdata_r;
-
   // Append state
   app_index_t                                      app_index_r;
   point_t     [ STORE_BANKS-1:0]                   half_row_r;
@@ -252,20 +248,8 @@ module ty_fps_store
     if (i_acc_rd_en) acc_rd_bank_r <= i_acc_rd_bank;
   end
 
-  assign o_acc_rdata = bank_rdata[acc_rd_bank_r];
-
-  // Register the wide row in the cycle after its read and hold it until the next, so that the
-  // wide port leaves from flops rather than from the macros
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wide_read_r <= 1'b0;
-    else wide_read_r <= i_wide_rd_en;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wide_read_r) wide_rdata_r <= bank_rdata;
-  end
-
-  assign o_wide_rdata = wide_rdata_r;
+  assign o_acc_rdata  = bank_rdata[acc_rd_bank_r];
+  assign o_wide_rdata = bank_rdata;
 
 `ifndef SYNTHESIS
   logic wide_busy;
