@@ -121,6 +121,11 @@ module ty_axi_wr
   logic     [WR_CLIENTS-1:0][CNT_W-1:0] issued_nxt;
   logic     [     CNT_W-1:0]            issued_total_r;
   logic     [     CNT_W-1:0]            issued_total_nxt;
+  logic     [1:0][WR_CLIENTS-1:0][CNT_W-1:0] queued_opt;
+  logic     [1:0][WR_CLIENTS-1:0][CNT_W-1:0] issued_opt;
+  logic     [1:0][     CNT_W-1:0]            issued_total_opt;
+  logic     [1:0][WR_CLIENTS-1:0]            pending_opt;
+  logic     [1:0]                            idle_opt;
   logic     [WR_CLIENTS-1:0]            pending_r;
   logic                                 idle_r;
   logic                                 b_fire;
@@ -316,21 +321,32 @@ module ty_axi_wr
   assign o_done_err = i_rst_n ? done_err_r : '0;
   assign o_err      = err_r;
 
-  // Count each client's bursts from acceptance to response
+  // Count each client's bursts from acceptance to response. Both outcomes of the AW slot are
+  // counted and aw_load picks one at the registers, because AWREADY arrives from the port late
+  // in the cycle.
   always_comb begin
-    issued_total_nxt = issued_total_r + CNT_W'(aw_load) - CNT_W'(b_fire);
-    for (int client = 0; client < WR_CLIENTS; client++) begin
-      queued_nxt[client] = queued_r[client];
-      issued_nxt[client] = issued_r[client];
-      if (accept && grant == CLIENT_W'(client)) queued_nxt[client] += 1'b1;
-      if (aw_load && awq_head.client == CLIENT_W'(client)) begin
-        queued_nxt[client] -= 1'b1;
-        issued_nxt[client] += 1'b1;
+    for (int load = 0; load < 2; load++) begin
+      issued_total_opt[load] = issued_total_r + CNT_W'(load) - CNT_W'(b_fire);
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        queued_opt[load][client] = queued_r[client];
+        issued_opt[load][client] = issued_r[client];
+        if (accept && grant == CLIENT_W'(client)) queued_opt[load][client] += 1'b1;
+        if ((load == 1) && awq_head.client == CLIENT_W'(client)) begin
+          queued_opt[load][client] -= 1'b1;
+          issued_opt[load][client] += 1'b1;
+        end
+        if (b_fire && i_m_axi_bid == AXI_ID_W'(client)) issued_opt[load][client] -= 1'b1;
+        if (i_flush) queued_opt[load][client] = '0;
+        pending_opt[load][client] = (queued_opt[load][client] != '0) ||
+                                    (issued_opt[load][client] != '0);
       end
-      if (b_fire && i_m_axi_bid == AXI_ID_W'(client)) issued_nxt[client] -= 1'b1;
-      if (i_flush) queued_nxt[client] = '0;
+      idle_opt[load] = (queued_opt[load] == '0) && (issued_total_opt[load] == '0);
     end
   end
+
+  assign queued_nxt       = queued_opt[aw_load];
+  assign issued_nxt       = issued_opt[aw_load];
+  assign issued_total_nxt = issued_total_opt[aw_load];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,10 +359,8 @@ module ty_axi_wr
       queued_r       <= queued_nxt;
       issued_r       <= issued_nxt;
       issued_total_r <= issued_total_nxt;
-      for (int client = 0; client < WR_CLIENTS; client++) begin
-        pending_r[client] <= (queued_nxt[client] != '0) || (issued_nxt[client] != '0);
-      end
-      idle_r <= (queued_nxt == '0) && (issued_total_nxt == '0);
+      pending_r      <= pending_opt[aw_load];
+      idle_r         <= idle_opt[aw_load];
     end
   end
 
