@@ -40,6 +40,12 @@ ifeq ($(DESIGN_NAME),ty_axi_rd)
   export CORE_UTILIZATION = 30
 endif
 
+# Spread the hash table over a larger die. Each row bit is an XOR of up to 29 key bits in every
+# insert and expansion lane, and at 50% the global route ended with 34% of the die over capacity.
+ifeq ($(DESIGN_NAME),ty_hash)
+  export CORE_UTILIZATION = 30
+endif
+
 # Place the ports of the Tychy-FPS store and lanes on two layers a side, because their 17,139 and
 # 16,662 port bits fill one layer of a 50% die. The lanes' cells take only 12,000 um2, so their
 # die is also spread to 12%.
