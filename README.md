@@ -164,12 +164,12 @@ at commit a61011d, which holds the RTL of every repair listed here.
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit aa37cff | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit aa37cff | make mutants |
 | Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit aa37cff | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +41.6 ps, layout estimate +2.4 ps, 1,669,147 cells, at commit bd42a49 | make synth |
-| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +50.9 ps, at commit cde669c | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | ty_kvc with the next-use key at commit bd42a49 (setup +395.1 ps and hold +22.2 ps at WC, +543.8 ps and +10.7 ps at BC); ty_regs and ty_attn at commit 1dd5d4f (the RTL of cde669c); the other nine, whose sources did not change, at commit 22b4773 | make pnr UNIT=..., make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | all 12, ty_kvc at bd42a49, ty_regs and ty_attn at 1dd5d4f and the others at 22b4773, each through its synthesized netlist; ty_kvc by hierarchy, with two steps weakened as listed below | make pnr UNIT=..., make pnr-all |
-| Top-level test on the synthesized netlist | passes | passes at commit bd42a49 (attn_k8_single_page, 182 s); the netlist of 8f0bdcd failed with an unknown valid output, which bd42a49 fixes | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commits 8f0bdcd and bd42a49 | make gate-reset |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | -13.0 ps at one endpoint (missed), layout estimate +2.5 ps, 1,753,371 cells, every port path met, at commit 052b413 | make synth |
+| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +64.7 ps, at commit a61011d | make synth UNIT=ty_attn |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | @@PTA_LAYOUT@@ | make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | @@PTA_PROOF@@ | make pnr-all |
+| Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, all three blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 34.2 minutes of wall time and 124.7 minutes of CPU time on 8 cores, at commit f1865f3 | .ci/run |
 ## Known issues
 
@@ -219,18 +219,25 @@ at commit a61011d, which holds the RTL of every repair listed here.
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
   harness.
-- Several ty_attn paths keep only about 50 ps before layout, and synthesis
-  places its slow adders in a different stage on each run, so the worst
-  path and its slack move from run to run (the exp stages ranged from
-  +113 ps to -114 ps over the trial runs of the timing work).
-- The whole design meets the clock before layout by 41.6 ps, but its layout
-  estimate by only 2.4 ps, at commit bd42a49 (make synth). The stream
-  readers' address adders, a ty_hash expansion path, the fan-out of the
-  softmax weight stage's control register and several ty_attn stages move by
-  tens of ps from run to run.
-- The units are laid out alone, so a path between two units is timed only
-  against the port budgets. ty_attn holds hold by only 1.7 ps at WC and
-  1.1 ps at BC. syn/README.rst gives the figures of every layout.
+- The whole design misses the clock before layout by 13.0 ps at one
+  endpoint, the top bit of the Q-row reader's 40-bit address adder
+  (`u_qry.u_rows.addr_r`), and meets the layout estimate by only 2.5 ps, at
+  commit 052b413 (make synth). The same adder in the record and rank
+  readers meets by 41.6 ps, and these adders and several ty_attn stages
+  (ty_attn alone meets by 50.2 ps) move by tens of ps from run to run. The
+  run before, at commit e8e81a6, missed by 118.3 ps from `i_m_axi_awready`
+  to the write master's idle flag, which commit 052b413 mends.
+- Every unit but ty_attn, ty_build and ty_qry has paths straight from an
+  input to an output: the reset's gating of its valid and ready outputs,
+  and in ty_axi_rd and ty_axi_wr also the arbitration from each client's
+  request to the ready of the others and the flush to the beat handshakes.
+  Laid out alone against budgets that give each side half the cycle, each
+  such path misses by 153.9 to 423.2 ps at WC (ty_kvc the most). Every
+  other path of every unit meets setup and hold at both corners, ty_attn's
+  hold at BC by only 1.0 ps. No timing run of the joined routed units was
+  made, so these paths and every path from a register of one unit to a
+  register of another are timed only by the whole-design synthesis before
+  layout. syn/README.rst gives the figures of every layout.
 - ty_kvc is proved equal to its RTL by hierarchy with two weakened steps:
   ty_kvc_banks without the glitch check, and the top with the read of one
   FIFO past its end taken as don't care, because no equivalence proof from
@@ -238,6 +245,12 @@ at commit a61011d, which holds the RTL of every repair listed here.
   shows that the FIFO's indices stay inside its 11 entries from reset, so
   that read is never used.
 - No routed netlist has been simulated.
+- The RAM wrapper holds the read word of every memory over 4,096 bits in a
+  register, also where every reader takes it in the cycle after its read,
+  as the 32 hash-table memories do (10,368 flops that no reader needs).
+- The unit test of the wrappers' read hold (ram_hold) writes only other
+  words while a read is held, so a write to the held word is not checked in
+  the suite.
 
 # Tychy-LHR 1.0
 
@@ -320,11 +333,11 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit aa37cff | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit aa37cff | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 03a3690 | make mutants |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +4.3 ps (layout estimate +106.4 ps), 84,426 cells, 41,775 um2 with 128 fakeregfile_64x64, at commit 1dd5d4f | make synth UNIT=ty_lhr_top |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 at commit 1dd5d4f, the RTL of cde669c, smallest setup slack +336.5 ps and hold slack +16.6 ps | make pnr-all-lhr |
-| Routed netlists proved equal to their RTL | all 6 | all 6 at commit 1dd5d4f, each through its synthesized netlist | make pnr-all-lhr |
-| Top-level test on the synthesized netlist | passes | passes at commit 1dd5d4f (basic, 17 s) | make gate-test-lhr |
-| Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1dd5d4f | make gate-reset-lhr |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +40.9 ps (layout estimate +170.2 ps), 86,920 cells, 41,953 um2 with 128 fakeregfile_64x64, every port path met, at commit 1030250 | make synth UNIT=ty_lhr_top |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation, and hold met (smallest +3.9 ps, ty_lhr_wr at BC); every path that starts or ends at a register meets setup (smallest +379.9 ps, ty_lhr_regs), and the paths straight from an input to an output of all 6 miss by 167.4 to 312.3 ps at WC (missed), at commit a61011d and, for ty_lhr_regs, 272b123 | make pnr-all-lhr |
+| Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr-all-lhr |
+| Top-level test on the synthesized netlist | passes | passes at commit 1030250 (basic, 24 s) | make gate-test-lhr |
+| Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1030250 | make gate-reset-lhr |
 ## Known issues
 
 - The detection target is not met with 200 signal photons a return for
@@ -351,6 +364,15 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
   the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
   word, so 37.5 % of the bits of the 128 register-file macros are unused.
+- Every unit has paths straight from an input to an output: the reset's
+  gating of its valid and ready outputs (the event port's `o_evt_ready` is
+  the reset itself), the pass abort to the histogram's word valid, the
+  ingest unit's column control and the ranging unit's ready chain. Laid out
+  alone against budgets that give each side half the cycle, each such path
+  misses by 167.4 to 312.3 ps at WC. The whole block meets in synthesis
+  before layout, which times them flat (+40.9 ps, estimate +170.2 ps, make
+  synth UNIT=ty_lhr_top), but no timing run of the joined routed units was
+  made, so no path between two units is signed off after layout.
 
 # Tychy-FPS
 
@@ -434,23 +456,37 @@ float64 sampler. The targets are measured from the block's counters.
 | Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commit aa37cff | make coverage |
 | Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit aa37cff | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 03a3690 | make mutants |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +100.9 ps (layout estimate +15.1 ps), 163,237 cells, 228,562 um2, at commit 025d4c3 | make synth UNIT=ty_fps_top |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8, smallest setup slack +142.6 ps and hold slack +7.0 ps, at commits e427701 and a46fdc5 | make pnr-all-fps |
-| Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist | make pnr-all-fps |
-| Top-level test on the synthesized netlist | passes | passes (smoke, 8 s) at commit 076efc8 | make gate-test-fps |
-| Control outputs of the netlist after reset from unknown values | all known | all eleven known at commit 076efc8 | make gate-reset-fps |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +59.2 ps (layout estimate +31.5 ps), 215,613 cells, 236,118 um2, every port path met, at commit 052b413 | make synth UNIT=ty_fps_top |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation; every path that starts or ends at a register meets setup in 7 (smallest +244.7 ps, ty_fps_lanes), ty_fps_store misses by 247.1 ps on its accumulation read port (missed), ty_fps_vox misses hold at BC by 6.2 ps (missed), and the paths straight from an input to an output of all 8 miss by 170.2 to 430.5 ps at WC (missed), at commit a61011d and, for ty_fps_regs, ty_fps_ctl, ty_fps_rd and ty_fps_wr, 272b123 | make pnr-all-fps |
+| Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr-all-fps |
+| Top-level test on the synthesized netlist | passes | passes at commit 052b413 (smoke) | make gate-test-fps |
+| Control outputs of the netlist after reset from unknown values | all known | all eleven known at commit 052b413 | make gate-reset-fps |
 
 ## Known issues
 
-- The whole block's layout estimate is only +15.1 ps, on the select of the
-  half row that fans out to the 32 lanes. Laid out alone, ty_fps_lanes has
-  +686.8 ps on that path (a timing query on the routed database, not a make
-  target). The block has not been laid out whole, so the wide port between
-  the store and the lanes, over 16,000 wires, is timed only against the
-  port budgets of the units.
-- ty_fps_store holds hold by only 7.0 ps at WC, and it needs a fixed macro
-  grid and 30 % utilization to route alone, so its core is three times the
-  area of its cells and macros.
+- ty_fps_store, laid out alone, misses setup on its accumulation read port
+  (`o_acc_rdata`) by 247.1 ps at WC and 72.6 ps at BC. The path runs from
+  the bank macros through the read hold and the 32-to-1 bank select to the
+  port, and only 1,252 ps of the cycle are the unit's. Registering the wide
+  read port instead, which met by +69 ps, left this port at -211 ps in a
+  trial layout, so that change was taken back. The store also needs a fixed
+  macro grid and 30 % utilization to route alone, so its core is three
+  times the area of its cells and macros.
+- ty_fps_vox misses hold at BC by 6.2 ps at its `o_pt_valid` port, against
+  the minimum output delay referred to the clock of the register nearest the
+  core centre. A run with the hold repair margin raised from 20 to 40 ps
+  left it at 6.3 ps.
+- Every unit has paths straight from an input to an output: the reset's
+  gating of its valid and ready outputs, the stop input to the handshakes of
+  the voxel, accumulation, lanes and writer units, the job fields to the
+  control unit's results, START and ABORT from the register port's write,
+  and the read and write beats of the memory master. Laid out alone against
+  budgets that give each side half the cycle, each such path misses by 170.2
+  to 430.5 ps at WC. The whole block meets in synthesis before layout, which
+  times them flat (+59.2 ps, estimate +31.5 ps, make synth UNIT=ty_fps_top),
+  but no timing run of the joined routed units was made, so no path between
+  two units, the 16,000-wire port between the store and the lanes included,
+  is signed off after layout.
 - Some bank patterns run slower than the targets, which they are not part
   of: keys that all fall in one bank of both hash tables take 0.66 points
   a cycle, a run that alternates between two rows of one store bank 0.68,
