@@ -166,8 +166,8 @@ at commit a61011d, which holds the RTL of every repair listed here.
 | Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit aa37cff | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | -13.0 ps at one endpoint (missed), layout estimate +2.5 ps, 1,753,371 cells, every port path met, at commit 052b413 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +64.7 ps, at commit a61011d | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | @@PTA_LAYOUT@@ | make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | @@PTA_PROOF@@ | make pnr-all |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation, and hold met (smallest +1.0 ps, ty_attn at BC); every path that starts or ends at a register meets setup (smallest +104.6 ps, ty_attn), and the paths straight from an input to an output of 8 units miss by 153.9 to 423.2 ps at WC (missed); at commit a61011d (ty_cmd, ty_axi_rd, ty_build, ty_qry, ty_dist, ty_out, ty_attn), 99bfcef (ty_kvc), 272b123 (ty_regs), e8e81a6 (ty_topk), 052b413 (ty_axi_wr) and 9b0fd8d (ty_hash) | make pnr-all |
+| Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, all three blocks | within 150 CPU minutes, so that 2 cores finish within 120 minutes | passed in 34.2 minutes of wall time and 124.7 minutes of CPU time on 8 cores, at commit f1865f3 | .ci/run |
@@ -227,8 +227,8 @@ at commit a61011d, which holds the RTL of every repair listed here.
   (ty_attn alone meets by 50.2 ps) move by tens of ps from run to run. The
   run before, at commit e8e81a6, missed by 118.3 ps from `i_m_axi_awready`
   to the write master's idle flag, which commit 052b413 mends.
-- Every unit but ty_attn, ty_build and ty_qry has paths straight from an
-  input to an output: the reset's gating of its valid and ready outputs,
+- Every unit but ty_attn, ty_build, ty_qry and ty_hash has paths straight
+  from an input to an output: the reset's gating of its valid and ready outputs,
   and in ty_axi_rd and ty_axi_wr also the arbitration from each client's
   request to the ready of the others and the flush to the beat handshakes.
   Laid out alone against budgets that give each side half the cycle, each
