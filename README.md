@@ -131,8 +131,9 @@ target_rate_cluster and target_mac_cluster, which query 3,456 points in the
 interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
-All figures in the three tables below are those of one run of `make test`
-at commit a61011d, which holds the RTL of every repair listed here.
+All figures in the three tables below are those of `make test` in the CI
+run of commit 052b413, and a run at commit a61011d, before the new row masks
+and the write master's change, gave the same figures.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
@@ -319,8 +320,8 @@ and `make synth UNIT=ty_lhr_top` synthesizes it at the slow corner.
 
 Every top-level test compares each published record bit for bit with the
 transaction model and accounts for every column number. The targets are
-measured at the ports. The test figures are those of commit 4c8c5d8, whose
-53 top-level tests all passed (make test-lhr).
+measured at the ports. The test figures are those of the CI run of commit
+052b413, whose 53 top-level tests all passed (make test-lhr).
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -328,7 +329,7 @@ measured at the ports. The test figures are those of commit 4c8c5d8, whose
 | Process pass | at most 4,096 + 64 cycles, so columns of 4,160 cycles never drop | at most 4,089 cycles from the COLUMN beat to a free buffer, and 0 of 16 columns of 4,160 cycles dropped at the top level | make test (histogram unit test, target_process, target_publish) |
 | Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,240 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
-| Returns | equal to the reference model bit for bit | equal in all 53 top-level tests | make test |
+| Returns | equal to the reference model bit for bit | equal in all 53 top-level tests at commit 052b413 | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
 | Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit aa37cff | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit aa37cff | make formal |
@@ -452,7 +453,7 @@ float64 sampler. The targets are measured from the block's counters.
 | Finish pass | one voxel a cycle, at most V + 64 cycles | V + 23 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
-| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit d8c5c6d | make test |
+| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit 052b413 | make test |
 | Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commit aa37cff | make coverage |
 | Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit aa37cff | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 03a3690 | make mutants |
