@@ -163,8 +163,8 @@ and the write master's change, gave the same figures.
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.59 ulp | make test (unit fp) |
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit aa37cff | make coverage |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 36 live rows, six of them from the shared AXI4-Lite slave: 33 killed, 1 proved equivalent, 2 waived, at commit aa37cff | make mutants |
-| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit aa37cff | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 35 live rows, five of them from the shared AXI4-Lite slave: 32 killed, 1 proved equivalent, 2 waived, at commit 052b413 | make mutants |
+| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit 052b413 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | -13.0 ps at one endpoint (missed), layout estimate +2.5 ps, 1,753,371 cells, every port path met, at commit 052b413 | make synth |
 | Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +64.7 ps, at commit a61011d | make synth UNIT=ty_attn |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation, and hold met (smallest +1.0 ps, ty_attn at BC); every path that starts or ends at a register meets setup (smallest +104.6 ps, ty_attn), and the paths straight from an input to an output of 8 units miss by 153.9 to 423.2 ps at WC (missed); at commit a61011d (ty_cmd, ty_axi_rd, ty_build, ty_qry, ty_dist, ty_out, ty_attn), 99bfcef (ty_kvc), 272b123 (ty_regs), e8e81a6 (ty_topk), 052b413 (ty_axi_wr) and 9b0fd8d (ty_hash) | make pnr-all |
@@ -332,8 +332,8 @@ measured at the ports. The test figures are those of the CI run of commit
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests at commit 052b413 | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
 | Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit aa37cff | make coverage |
-| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit aa37cff | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 03a3690 | make mutants |
+| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit 052b413 | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 052b413 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +40.9 ps (layout estimate +170.2 ps), 86,920 cells, 41,953 um2 with 128 fakeregfile_64x64, every port path met, at commit 1030250 | make synth UNIT=ty_lhr_top |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation, and hold met (smallest +3.9 ps, ty_lhr_wr at BC); every path that starts or ends at a register meets setup (smallest +379.9 ps, ty_lhr_regs), and the paths straight from an input to an output of all 6 miss by 167.4 to 312.3 ps at WC (missed), at commit a61011d and, for ty_lhr_regs, 272b123 | make pnr-all-lhr |
 | Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr-all-lhr |
@@ -455,8 +455,8 @@ float64 sampler. The targets are measured from the block's counters.
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
 | Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit 052b413 | make test |
 | Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commit aa37cff | make coverage |
-| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit aa37cff | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 03a3690 | make mutants |
+| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit 052b413 | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 052b413 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +59.2 ps (layout estimate +31.5 ps), 215,613 cells, 236,118 um2, every port path met, at commit 052b413 | make synth UNIT=ty_fps_top |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation; every path that starts or ends at a register meets setup in 7 (smallest +244.7 ps, ty_fps_lanes), ty_fps_store misses by 247.1 ps on its accumulation read port (missed), ty_fps_vox misses hold at BC by 6.2 ps (missed), and the paths straight from an input to an output of all 8 miss by 170.2 to 430.5 ps at WC (missed), at commit a61011d and, for ty_fps_regs, ty_fps_ctl, ty_fps_rd and ty_fps_wr, 272b123 | make pnr-all-fps |
 | Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr-all-fps |
