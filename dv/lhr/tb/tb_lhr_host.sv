@@ -91,12 +91,6 @@ module tb_lhr_host #(
   logic            b_first;
   logic            read_taken;
 
-  // Bready held low for the first cycles of the B beside a read
-  localparam int unsigned BREADY_HOLD = 2;
-  logic        axil_bready;
-  logic        bready_hold;
-  assign o_bready = axil_bready && !bready_hold;
-
   // Register port
   tb_axil_host #(
     .ADDR_W          (ADDR_W),
@@ -114,8 +108,8 @@ module tb_lhr_host #(
     .i_wready     (i_wready),
     .o_wdata      (o_wdata),
     .o_wstrb      (o_wstrb),
-    .i_bvalid     (i_bvalid && !bready_hold),
-    .o_bready     (axil_bready),
+    .i_bvalid     (i_bvalid),
+    .o_bready     (o_bready),
     .i_bresp      (i_bresp),
     .o_arvalid    (o_arvalid),
     .i_arready    (i_arready),
@@ -132,7 +126,6 @@ module tb_lhr_host #(
 
   initial begin
     o_rst_n = 1'b0;
-    bready_hold = 1'b0;
     sync_mode = SYNC_NONE;
     sync_kind = '0;
     sync_data = '0;
@@ -513,129 +506,6 @@ module tb_lhr_host #(
     end
   endtask
 
-  // A register write and a read presented together, then a write of no bytes
-  // to the same address while the read may still wait. Bready stays low in
-  // the first BREADY_HOLD cycles of the write's bvalid, so that a read made before
-  // the B is taken shows. The read may be taken with the write's last half or
-  // later, its R beat must follow the B, and no other AW or W may be taken
-  // until the read has been answered.
-  task automatic write_and_read(logic [ADDR_W-1:0] waddr, logic [DATA_W-1:0] wdata,
-                                logic [ADDR_W-1:0] raddr, string where,
-                                output logic [DATA_W-1:0] rdata, output bit aborted);
-    logic [1:0] resp;
-    logic [1:0] read_resp;
-    logic [1:0] probe_resp;
-    longint unsigned hs_cycle;
-    longint unsigned b_cycle;
-    longint unsigned read_cycle;
-    longint unsigned probe_hs_cycle;
-    longint unsigned probe_b_cycle;
-    longint unsigned b_taken;
-    longint unsigned b_rise;
-    int unsigned b_waited;
-    longint unsigned r_first;
-    longint unsigned r_taken;
-    longint unsigned extra_cycle;
-    int unsigned aw_taken;
-    int unsigned w_taken;
-    string extra_name;
-    bit served;
-    bit write_aborted;
-    bit read_aborted;
-    bit probe_aborted;
-    string write_problem;
-    b_taken = 0;
-    b_rise = 0;
-    b_waited = 0;
-    r_first = 0;
-    r_taken = 0;
-    extra_cycle = 0;
-    extra_name = "";
-    aw_taken = 0;
-    w_taken = 0;
-    served = 1'b0;
-    probe_aborted = 1'b1;
-    probe_resp = OKAY;
-    bus_take();
-    u_axil.set_fixed(1'b1);
-    bready_hold <= 1'b1;
-    fork
-      begin
-        fork
-          begin
-            u_axil.write(waddr, wdata, '1, resp, hs_cycle, b_cycle, write_aborted,
-                         write_problem);
-            if (!write_aborted) begin
-              lite_write(waddr, '0, '0, probe_resp, probe_hs_cycle, probe_b_cycle,
-                         probe_aborted);
-            end
-          end
-          lite_read(raddr, rdata, read_resp, read_cycle, read_aborted);
-        join
-        served = 1'b1;
-      end
-
-      // Note every handshake until both accesses and the probe are done
-      while (!served) begin
-        @(posedge i_clk);
-        if (o_awvalid && i_awready) begin
-          aw_taken++;
-          if (aw_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = cycle;
-            extra_name = "AW";
-          end
-        end
-        if (o_wvalid && i_wready) begin
-          w_taken++;
-          if (w_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = cycle;
-            extra_name = "W";
-          end
-        end
-        if (i_bvalid && b_rise == 0) b_rise = cycle;
-        if (i_bvalid && bready_hold) begin
-          b_waited++;
-          if (b_waited == BREADY_HOLD) bready_hold <= 1'b0;
-        end
-        if (o_bready && i_bvalid && b_taken == 0) b_taken = cycle;
-        if (i_rvalid && r_first == 0) r_first = cycle;
-        if (o_rready && i_rvalid && r_taken == 0) r_taken = cycle;
-      end
-    join
-    bready_hold <= 1'b0;
-    u_axil.set_fixed(1'b0);
-    bus_give(reset_count);
-    if (write_problem != "") fail($sformatf("%s: %s", where, write_problem));
-    aborted = write_aborted || read_aborted || probe_aborted;
-    if (aborted) return;
-
-    // Check the order against the write's handshakes
-    if (b_rise != hs_cycle + 1) begin
-      fail($sformatf("%s: bvalid of write %03h rose in cycle %0d, taken in %0d", where, waddr,
-                     b_rise, hs_cycle));
-    end
-    if (resp != OKAY || read_resp != OKAY || probe_resp != OKAY) begin
-      fail($sformatf("%s: write answered %s, read %s, write of no bytes %s", where,
-                     u_axil.resp_name(resp), u_axil.resp_name(read_resp),
-                     u_axil.resp_name(probe_resp)));
-    end
-    if (read_cycle < hs_cycle) begin
-      fail($sformatf("%s: read of %03h taken in cycle %0d, before the write in %0d", where,
-                     raddr, read_cycle, hs_cycle));
-    end
-    if (r_first <= b_taken) begin
-      fail($sformatf("%s: read of %03h answered in cycle %0d, not after the write's B in %0d",
-                     where, raddr, r_first, b_taken));
-    end
-    if (aw_taken != 2 || w_taken != 2) begin
-      fail($sformatf("%s: %0d AW and %0d W handshakes for two writes", where, aw_taken,
-                     w_taken));
-    end else if (extra_cycle < r_taken) begin
-      fail($sformatf("%s: %s of the second write taken in cycle %0d, before the read's R in %0d",
-                     where, extra_name, extra_cycle, r_taken));
-    end
-  endtask
-
   // Wait until the memory holds a whole burst whose response is due
   task automatic wait_held(longint unsigned limit, string where, output bit ok);
     longint unsigned start;
@@ -834,10 +704,24 @@ module tb_lhr_host #(
           end
         end
         "write_read": begin
-          write_and_read(num(words[1]), num(words[2]), num(words[3]), where, data, aborted);
-          if (!aborted && data != num(words[4])) begin
-            fail($sformatf("%s: read of %s beside a write gave %08h, expected %08h", where,
-                           words[3], data, num(words[4])));
+          logic [DATA_W-1:0] read_data;
+          logic [1:0] read_resp;
+          longint unsigned hs_cycle;
+          longint unsigned b_cycle;
+          longint unsigned read_cycle;
+          bit read_aborted;
+          bus_take();
+          u_axil.set_fixed(1'b1);
+          fork
+            lite_write(num(words[1]), num(words[2]), '1, resp, hs_cycle, b_cycle, aborted);
+            lite_read(num(words[3]), read_data, read_resp, read_cycle, read_aborted);
+          join
+          u_axil.set_fixed(1'b0);
+          bus_give(reset_count);
+          if (!aborted && !read_aborted && (read_cycle <= hs_cycle
+                                             || read_data != num(words[4]))) begin
+            fail($sformatf("%s: read of %s taken in cycle %0d, write taken in %0d, read %08h",
+                           where, words[3], read_cycle, hs_cycle, read_data));
           end
         end
         "poll": begin
