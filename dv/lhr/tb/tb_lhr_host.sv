@@ -718,7 +718,8 @@ module tb_lhr_host #(
           join
           u_axil.set_fixed(1'b0);
           bus_give(reset_count);
-          if (!aborted && !read_aborted && (read_cycle <= hs_cycle
+          // The read may be taken with the write's last half, and returns the written value
+          if (!aborted && !read_aborted && (read_cycle < hs_cycle
                                              || read_data != num(words[4]))) begin
             fail($sformatf("%s: read of %s taken in cycle %0d, write taken in %0d, read %08h",
                            where, words[3], read_cycle, hs_cycle, read_data));
