@@ -443,8 +443,10 @@ engine writes the status as one 32-byte beat at descriptor offset 96.
      - Pages allocated
      - Page fetches
    * - 28
-     - Cycles from the descriptor fetch request to the status write request
-     - Cycles from the descriptor fetch request to the status write request
+     - Cycles from the rise of the descriptor fetch's ARVALID to the rise of
+       the status write's AWVALID, minus 3
+     - Cycles from the rise of the descriptor fetch's ARVALID to the rise of
+       the status write's AWVALID, minus 3
    * - 29 to 31
      - 0
      - 0
