@@ -96,9 +96,9 @@ and runs of the same testbenches, which are needed because the simulator
 counts no line or branch coverage. A top-level case is generated once in a
 tree and kept in build/cases, so the coverage run reuses the cases of
 `make test`. Run with `JOBS=2` and an empty HOME in a clean clone of commit
-052b413, on a machine that was also running layouts and synthesis, `.ci/run`
-took 64.1 minutes of wall time and 206.2 minutes of CPU time (101.9 of them in
-`make coverage`), and failed in `make coverage` as the CI row below says.
+f1b51f7, on an otherwise idle eight-core machine, `.ci/run` passed in 25.2
+minutes of wall time and 92.8 minutes of CPU time (46.2 of them in
+`make coverage`).
 dv/coverage/README.rst gives the figure of each target.
 
 These targets run outside CI:
@@ -163,7 +163,7 @@ and the write master's change, gave the same figures.
 | Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0, a facade of 7,396 facing the x axis and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_facade_yz, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.59 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit 052b413 | make coverage |
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1b51f7 | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 35 live rows, five of them from the shared AXI4-Lite slave: 32 killed, 1 proved equivalent, 2 waived, at commit 052b413 | make mutants |
 | Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit 052b413 | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | -13.0 ps at one endpoint (missed), layout estimate +2.5 ps, 1,753,371 cells, every port path met, at commit 052b413 | make synth |
@@ -172,7 +172,8 @@ and the write master's change, gave the same figures.
 | Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
-| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | failed at commit 052b413 (missed): every target passed (lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants) except make coverage, where the Tychy-LHR regs test failed under Verilator on its host's check of a read beside a write. Commit ca50b5f mends that check, and make coverage-lhr then passed. The run took 64.1 minutes of wall time and 206.2 minutes of CPU time on 8 cores also loaded by layouts and synthesis (missed). No whole run was made after ca50b5f | .ci/run |
+| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit f1b51f7 in 92.8 minutes of CPU time and 25.2 minutes of wall time: lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
+
 ## Known issues
 
 - The dense-cluster scene with interior queries (target_rate_cluster) misses
@@ -253,12 +254,6 @@ and the write master's change, gave the same figures.
 - The unit test of the wrappers' read hold (ram_hold) writes only other
   words while a read is held, so a write to the held word is not checked in
   the suite.
-- The last whole `.ci/run`, at commit 052b413 on a machine also loaded by
-  layouts and synthesis, took 206.2 minutes of CPU time, past the 150 that
-  leave a two-core machine room to finish within 120 minutes, and failed in
-  the Tychy-LHR coverage run, which commit ca50b5f mends (make coverage-lhr
-  passed). The whole run was not repeated on an unloaded machine, so its CPU
-  time on two cores is not known.
 
 # Tychy-LHR 1.0
 
@@ -338,7 +333,7 @@ measured at the ports. The test figures are those of the CI run of commit
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
 | Returns | equal to the reference model bit for bit | equal in all 53 top-level tests at commit 052b413 | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
-| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit ca50b5f | make coverage-lhr |
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1b51f7 | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit 052b413 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 052b413 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +40.9 ps (layout estimate +170.2 ps), 86,920 cells, 41,953 um2 with 128 fakeregfile_64x64, every port path met, at commit 1030250 | make synth UNIT=ty_lhr_top |
@@ -468,7 +463,7 @@ float64 sampler. The targets are measured from the block's counters.
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
 | Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit 052b413 | make test |
-| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,027 lines and 100.0 % of 380 branches, 69 of 69 cover points, 24 exclusions with reasons, at commit 052b413 | make coverage |
+| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,053 lines and 100.0 % of 384 branches, 69 of 69 cover points, 23 exclusions with reasons, at commit f1b51f7 | make coverage |
 | Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit 052b413 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 052b413 | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +59.2 ps (layout estimate +31.5 ps), 215,613 cells, 236,118 um2, every port path met, at commit 052b413 | make synth UNIT=ty_fps_top |
