@@ -39,6 +39,7 @@ module tb_axil_host #(
   import tb_rand_pkg::*;
 
   localparam int unsigned MAX_GAP = 3;
+  localparam int unsigned B_HOLD = 2;
   localparam logic [1:0] OKAY = 2'b00;
 
   longint unsigned rng;
@@ -54,6 +55,13 @@ module tb_axil_host #(
   bit              rd_active;
   bit              ar_done_q;
 
+  // Bready and the host's view of bvalid are held low while b_hold is set
+  bit              b_hold;
+  logic            bready_q;
+  logic            bvalid_open;
+  assign o_bready = bready_q && !b_hold;
+  assign bvalid_open = i_bvalid && !b_hold;
+
   initial begin
     rng = rng_init(RNG_SALT);
     o_awvalid = 1'b0;
@@ -62,7 +70,8 @@ module tb_axil_host #(
     o_wvalid = 1'b0;
     o_wdata = '0;
     o_wstrb = '0;
-    o_bready = 1'b0;
+    bready_q = 1'b0;
+    b_hold = 1'b0;
     o_arvalid = 1'b0;
     o_araddr = '0;
     o_arprot = '0;
@@ -79,7 +88,7 @@ module tb_axil_host #(
   // its bvalid, and the cycle in which a read address is taken
   assign o_write_taken = wr_active && (aw_done_q || (o_awvalid && i_awready))
                          && (w_done_q || (o_wvalid && i_wready)) && !(aw_done_q && w_done_q);
-  assign o_b_first = wr_active && aw_done_q && w_done_q && i_bvalid && !b_seen_q;
+  assign o_b_first = wr_active && aw_done_q && w_done_q && bvalid_open && !b_seen_q;
   assign o_read_taken = rd_active && o_arvalid && i_arready && !ar_done_q;
 
   function automatic string resp_name(logic [1:0] resp);
@@ -95,7 +104,8 @@ module tb_axil_host #(
   task automatic reset_begin();
     o_awvalid <= 1'b0;
     o_wvalid <= 1'b0;
-    o_bready <= 1'b0;
+    bready_q <= 1'b0;
+    b_hold <= 1'b0;
     o_arvalid <= 1'b0;
     o_rready <= 1'b0;
     wr_active <= 1'b0;
@@ -172,7 +182,7 @@ module tb_axil_host #(
     o_wstrb <= strb;
     o_awvalid <= aw_delay == 0;
     o_wvalid <= w_delay == 0;
-    o_bready <= 1'b0;
+    bready_q <= 1'b0;
     forever begin
       @(posedge i_clk);
       if (generation != resets) begin
@@ -186,7 +196,7 @@ module tb_axil_host #(
                             addr);
         break;
       end
-      if (i_bvalid && b_cycle == 0) begin
+      if (bvalid_open && b_cycle == 0) begin
         if (hs_cycle == 0) begin
           problem = $sformatf("register port: bvalid before write %03h was taken", addr);
           break;
@@ -206,7 +216,7 @@ module tb_axil_host #(
       end
       o_awvalid <= !aw_done && k >= aw_delay;
       o_wvalid <= !w_done && k >= w_delay;
-      o_bready <= aw_done && w_done && k >= b_delay;
+      bready_q <= aw_done && w_done && k >= b_delay;
       aw_done_q <= aw_done;
       w_done_q <= w_done;
       b_seen_q <= b_cycle != 0;
@@ -214,7 +224,7 @@ module tb_axil_host #(
     if (problem != "") aborted = 1'b1;
     o_awvalid <= 1'b0;
     o_wvalid <= 1'b0;
-    o_bready <= 1'b0;
+    bready_q <= 1'b0;
     wr_active <= 1'b0;
   endtask
 
@@ -285,6 +295,134 @@ module tb_axil_host #(
     o_arvalid <= 1'b0;
     o_rready <= 1'b0;
     rd_active <= 1'b0;
+  endtask
+
+  // A write and a read presented together, then a write of no bytes to the
+  // write's address while the read may still wait. Bready stays low in the
+  // first B_HOLD cycles of the write's bvalid, so that a read served before
+  // the B is taken shows. The read may be taken with the write's last half or
+  // later, its R beat must follow the B, and no other AW or W may be taken
+  // until the read has been answered. The problems found are returned, and
+  // the order is checked only when all three accesses ended normally.
+  task automatic write_beside_read(logic [ADDR_W-1:0] waddr, logic [DATA_W-1:0] wdata,
+                                   logic [ADDR_W-1:0] raddr, output logic [1:0] wresp,
+                                   output longint unsigned hs_cycle,
+                                   output longint unsigned b_rise, output bit write_done,
+                                   output logic [DATA_W-1:0] rdata, output logic [1:0] rresp,
+                                   output longint unsigned ar_cycle, output bit read_done,
+                                   output longint unsigned probe_b_delay, output bit aborted,
+                                   output string problems[$]);
+    longint unsigned b_cycle;
+    longint unsigned probe_hs_cycle;
+    longint unsigned probe_b_cycle;
+    longint unsigned b_taken;
+    longint unsigned r_first;
+    longint unsigned r_taken;
+    longint unsigned extra_cycle;
+    int unsigned b_waited;
+    int unsigned aw_taken;
+    int unsigned w_taken;
+    logic [1:0] probe_resp;
+    string extra_name;
+    string write_problem;
+    string read_problem;
+    string probe_problem;
+    bit write_aborted;
+    bit read_aborted;
+    bit probe_aborted;
+    bit served;
+    b_rise = 0;
+    b_taken = 0;
+    b_waited = 0;
+    r_first = 0;
+    r_taken = 0;
+    extra_cycle = 0;
+    extra_name = "";
+    aw_taken = 0;
+    w_taken = 0;
+    served = 1'b0;
+    probe_aborted = 1'b1;
+    probe_problem = "";
+    probe_resp = OKAY;
+    probe_hs_cycle = 0;
+    probe_b_cycle = 0;
+    problems = {};
+    set_fixed(1'b1);
+    b_hold <= 1'b1;
+    fork
+      begin
+        fork
+          begin
+            write(waddr, wdata, '1, wresp, hs_cycle, b_cycle, write_aborted, write_problem);
+            if (!write_aborted) begin
+              write(waddr, '0, '0, probe_resp, probe_hs_cycle, probe_b_cycle, probe_aborted,
+                    probe_problem);
+            end
+          end
+          read(raddr, rdata, rresp, ar_cycle, read_aborted, read_problem);
+        join
+        served = 1'b1;
+      end
+
+      // Note every handshake until both accesses and the probe are done
+      while (!served) begin
+        @(posedge i_clk);
+        if (o_awvalid && i_awready) begin
+          aw_taken++;
+          if (aw_taken > 1 && extra_cycle == 0) begin
+            extra_cycle = i_cycle;
+            extra_name = "AW";
+          end
+        end
+        if (o_wvalid && i_wready) begin
+          w_taken++;
+          if (w_taken > 1 && extra_cycle == 0) begin
+            extra_cycle = i_cycle;
+            extra_name = "W";
+          end
+        end
+        if (i_bvalid && b_rise == 0) b_rise = i_cycle;
+        if (i_bvalid && b_hold) begin
+          b_waited++;
+          if (b_waited == B_HOLD) b_hold <= 1'b0;
+        end
+        if (o_bready && i_bvalid && b_taken == 0) b_taken = i_cycle;
+        if (i_rvalid && r_first == 0) r_first = i_cycle;
+        if (o_rready && i_rvalid && r_taken == 0) r_taken = i_cycle;
+      end
+    join
+    b_hold <= 1'b0;
+    set_fixed(1'b0);
+    write_done = !write_aborted;
+    read_done = !read_aborted;
+    probe_b_delay = probe_b_cycle - probe_hs_cycle;
+    aborted = write_aborted || read_aborted || probe_aborted;
+    if (write_problem != "") problems.push_back(write_problem);
+    if (read_problem != "") problems.push_back(read_problem);
+    if (probe_problem != "") problems.push_back({"write of no bytes: ", probe_problem});
+    if (aborted) return;
+
+    // Check the order against the write's handshakes
+    if (ar_cycle < hs_cycle) begin
+      problems.push_back($sformatf("read of %03h taken in cycle %0d, before the write in %0d",
+                                   raddr, ar_cycle, hs_cycle));
+    end
+    if (r_first <= b_taken) begin
+      problems.push_back($sformatf(
+          "read of %03h answered in cycle %0d, not after the write's B in %0d", raddr, r_first,
+          b_taken));
+    end
+    if (aw_taken != 2 || w_taken != 2) begin
+      problems.push_back($sformatf("%0d AW and %0d W handshakes for two writes", aw_taken,
+                                   w_taken));
+    end else if (extra_cycle < r_taken) begin
+      problems.push_back($sformatf(
+          "%s of the second write taken in cycle %0d, before the read's R in %0d", extra_name,
+          extra_cycle, r_taken));
+    end
+    if (probe_resp !== OKAY) begin
+      problems.push_back($sformatf("write of no bytes answered %s", resp_name(probe_resp)));
+    end
   endtask
 
 endmodule

@@ -51,12 +51,6 @@ module tb_host #(
   int unsigned reset_cycles = 8;
   longint unsigned rng;
 
-  // Bready held low for the first cycles of the B beside a read
-  localparam int unsigned BREADY_HOLD = 2;
-  logic        axil_bready;
-  logic        bready_hold;
-  assign o_bready = axil_bready && !bready_hold;
-
   // Register port
   tb_axil_host #(
     .ADDR_W          (ADDR_W),
@@ -74,8 +68,8 @@ module tb_host #(
     .i_wready     (i_wready),
     .o_wdata      (o_wdata),
     .o_wstrb      (o_wstrb),
-    .i_bvalid     (i_bvalid && !bready_hold),
-    .o_bready     (axil_bready),
+    .i_bvalid     (i_bvalid),
+    .o_bready     (o_bready),
     .i_bresp      (i_bresp),
     .o_arvalid    (o_arvalid),
     .i_arready    (i_arready),
@@ -92,7 +86,6 @@ module tb_host #(
 
   initial begin
     o_rst_n = 1'b0;
-    bready_hold = 1'b0;
     o_watch_kind = '0;
     o_watch_address = '0;
     o_watch_threshold = 0;
@@ -276,123 +269,24 @@ module tb_host #(
   endtask
 
   // A register write and a read presented together in the first cycle after
-  // reset, then a write of no bytes to the same address while the read may
-  // still wait. Bready stays low in the first BREADY_HOLD cycles of the write's
-  // bvalid, so that a read made before the B is taken shows. The read may be
-  // taken with the write's last half or later, its R beat must follow the B,
-  // and no other AW or W may be taken until the read has been answered.
+  // reset, with the order checks of the register port
   task automatic write_and_read(logic [ADDR_W-1:0] waddr, logic [DATA_W-1:0] wdata,
                                 logic [ADDR_W-1:0] raddr, string where,
                                 output logic [1:0] wresp, output logic [DATA_W-1:0] rdata,
                                 output logic [1:0] rresp);
     longint unsigned hs_cycle;
-    longint unsigned b_cycle;
+    longint unsigned b_rise;
     longint unsigned ar_cycle;
-    longint unsigned probe_hs_cycle;
-    longint unsigned probe_b_cycle;
-    longint unsigned b_taken;
-    int unsigned b_waited;
-    longint unsigned r_first;
-    longint unsigned r_taken;
-    longint unsigned extra_cycle;
-    logic [1:0] probe_resp;
-    int unsigned aw_taken;
-    int unsigned w_taken;
-    string extra_name;
-    bit served;
-    bit write_aborted;
-    bit read_aborted;
-    bit probe_aborted;
-    string write_problem;
-    string read_problem;
-    string probe_problem;
+    longint unsigned probe_b_delay;
+    bit write_done;
+    bit read_done;
+    bit aborted;
+    string problems[$];
     if (!just_reset) tb_pkg::fail($sformatf("%s: not in the first cycle after reset", where));
-    b_taken = 0;
-    b_waited = 0;
-    r_first = 0;
-    r_taken = 0;
-    extra_cycle = 0;
-    extra_name = "";
-    aw_taken = 0;
-    w_taken = 0;
-    served = 1'b0;
-    probe_aborted = 1'b1;
-    probe_problem = "";
-    probe_resp = 2'b00;
-    u_axil.set_fixed(1'b1);
-    bready_hold <= 1'b1;
-    fork
-      begin
-        fork
-          begin
-            u_axil.write(waddr, wdata, '1, wresp, hs_cycle, b_cycle, write_aborted,
-                         write_problem);
-            if (!write_aborted) begin
-              u_axil.write(waddr, '0, '0, probe_resp, probe_hs_cycle, probe_b_cycle,
-                           probe_aborted, probe_problem);
-            end
-          end
-          u_axil.read(raddr, rdata, rresp, ar_cycle, read_aborted, read_problem);
-        join
-        served = 1'b1;
-      end
-
-      // Note every handshake until both accesses and the probe are done
-      while (!served) begin
-        @(posedge i_clk);
-        if (o_awvalid && i_awready) begin
-          aw_taken++;
-          if (aw_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = tb_pkg::cycle;
-            extra_name = "AW";
-          end
-        end
-        if (o_wvalid && i_wready) begin
-          w_taken++;
-          if (w_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = tb_pkg::cycle;
-            extra_name = "W";
-          end
-        end
-        if (i_bvalid && bready_hold) begin
-          b_waited++;
-          if (b_waited == BREADY_HOLD) bready_hold <= 1'b0;
-        end
-        if (o_bready && i_bvalid && b_taken == 0) b_taken = tb_pkg::cycle;
-        if (i_rvalid && r_first == 0) r_first = tb_pkg::cycle;
-        if (o_rready && i_rvalid && r_taken == 0) r_taken = tb_pkg::cycle;
-      end
-    join
-    bready_hold <= 1'b0;
-    u_axil.set_fixed(1'b0);
+    u_axil.write_beside_read(waddr, wdata, raddr, wresp, hs_cycle, b_rise, write_done, rdata,
+                             rresp, ar_cycle, read_done, probe_b_delay, aborted, problems);
     just_reset = 1'b0;
-
-    if (write_problem != "") tb_pkg::fail($sformatf("%s: %s", where, write_problem));
-    if (read_problem != "") tb_pkg::fail($sformatf("%s: %s", where, read_problem));
-    if (probe_problem != "") tb_pkg::fail($sformatf("%s: second write: %s", where, probe_problem));
-    if (write_problem != "" || read_problem != "" || probe_problem != "") return;
-    if (write_aborted || read_aborted || probe_aborted) return;
-
-    // Check the order against the write's handshakes
-    if (ar_cycle < hs_cycle) begin
-      tb_pkg::fail($sformatf("%s: read of %03h taken in cycle %0d, before the write in %0d",
-                             where, raddr, ar_cycle, hs_cycle));
-    end
-    if (r_first <= b_taken) begin
-      tb_pkg::fail($sformatf("%s: read answered in cycle %0d, not after the write's B in %0d",
-                             where, r_first, b_taken));
-    end
-    if (aw_taken != 2 || w_taken != 2) begin
-      tb_pkg::fail($sformatf("%s: %0d AW and %0d W handshakes for two writes", where, aw_taken,
-                             w_taken));
-    end else if (extra_cycle < r_taken) begin
-      tb_pkg::fail($sformatf({"%s: %s of the second write taken in cycle %0d, before the ",
-                              "read's R in %0d"}, where, extra_name, extra_cycle, r_taken));
-    end
-    if (probe_resp !== 2'b00) begin
-      tb_pkg::fail($sformatf("%s: second write of no bytes answered %s", where,
-                             u_axil.resp_name(probe_resp)));
-    end
+    foreach (problems[i]) tb_pkg::fail($sformatf("%s: %s", where, problems[i]));
   endtask
 
   task automatic run_command(string words[$], int line_no);

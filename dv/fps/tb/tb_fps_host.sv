@@ -60,12 +60,6 @@ module tb_fps_host #(
   longint unsigned irq_rise;
   longint          done_offset = -1;
 
-  // Bready held low for the first cycles of the B beside a read
-  localparam int unsigned BREADY_HOLD = 2;
-  logic        axil_bready;
-  logic        bready_hold;
-  assign o_bready = axil_bready && !bready_hold;
-
   // Register port
   tb_axil_host #(
     .ADDR_W          (ADDR_W),
@@ -83,8 +77,8 @@ module tb_fps_host #(
     .i_wready     (i_wready),
     .o_wdata      (o_wdata),
     .o_wstrb      (o_wstrb),
-    .i_bvalid     (i_bvalid && !bready_hold),
-    .o_bready     (axil_bready),
+    .i_bvalid     (i_bvalid),
+    .o_bready     (o_bready),
     .i_bresp      (i_bresp),
     .o_arvalid    (o_arvalid),
     .i_arready    (i_arready),
@@ -101,7 +95,6 @@ module tb_fps_host #(
 
   initial begin
     o_rst_n = 1'b0;
-    bready_hold = 1'b0;
     irq_q = 1'b0;
     rng = rng_init(5);
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -374,143 +367,49 @@ module tb_fps_host #(
     u_axil.set_fixed(1'b0);
   endtask
 
-  // A register write and a read presented together, then a write of no bytes
-  // to the same address while the read may still wait. Bready stays low in
-  // the first BREADY_HOLD cycles of the write's bvalid, so that a read made before
-  // the B is taken shows. The read may be taken with the write's last half or
-  // later, its R beat must follow the B, and no other AW or W may be taken
-  // until the read has been answered.
+  // A register write and a read of the same address presented together,
+  // logged as reg_write and reg_read do
   task automatic write_and_read(logic [ADDR_W-1:0] addr, logic [DATA_W-1:0] wdata,
                                 string where, output logic [DATA_W-1:0] rdata,
                                 output bit aborted);
     logic [1:0] resp;
     logic [1:0] read_resp;
-    logic [1:0] probe_resp;
     longint unsigned hs_cycle;
-    longint unsigned ar_cycle;
-    longint unsigned probe_hs_cycle;
-    longint unsigned probe_b_cycle;
-    longint unsigned b_taken;
     longint unsigned b_rise;
-    int unsigned b_waited;
-    longint unsigned r_first;
-    longint unsigned r_taken;
-    longint unsigned extra_cycle;
-    int unsigned aw_taken;
-    int unsigned w_taken;
-    string extra_name;
-    string probe_problem;
-    string write_problem;
-    longint unsigned b_cycle;
+    longint unsigned ar_cycle;
+    longint unsigned probe_b_delay;
     logic [DATA_W/8-1:0] strobes;
-    bit served;
-    bit write_aborted;
-    bit read_aborted;
-    bit probe_aborted;
-    b_taken = 0;
-    b_rise = 0;
-    b_waited = 0;
-    r_first = 0;
-    r_taken = 0;
-    extra_cycle = 0;
-    extra_name = "";
-    aw_taken = 0;
-    w_taken = 0;
-    served = 1'b0;
-    probe_aborted = 1'b1;
-    probe_problem = "";
-    probe_resp = OKAY;
+    bit write_done;
+    bit read_done;
+    string problems[$];
     strobes = '1;
-    u_axil.set_fixed(1'b1);
-    bready_hold <= 1'b1;
-    fork
-      begin
-        fork
-          begin
-            u_axil.write(addr, wdata, strobes, resp, hs_cycle, b_cycle, write_aborted,
-                         write_problem);
+    u_axil.write_beside_read(addr, wdata, addr, resp, hs_cycle, b_rise, write_done, rdata,
+                             read_resp, ar_cycle, read_done, probe_b_delay, aborted, problems);
+    foreach (problems[i]) fail($sformatf("%s: %s", where, problems[i]));
 
-            // Log the write as reg_write does, with the cycle in which bvalid rose, and keep
-            // the write of no bytes out of the log
-            if (!write_aborted && write_problem == "") begin
-              last_hs_cycle = hs_cycle;
-              if (regs_fd != 0) begin
-                $fdisplay(regs_fd, "W %0d %03h %08h %01h %0d %0d %0d", job_index, addr, wdata,
-                          strobes, resp, hs_cycle, b_rise);
-              end
-            end
-            if (!write_aborted) begin
-              u_axil.write(addr, '0, '0, probe_resp, probe_hs_cycle, probe_b_cycle,
-                           probe_aborted, probe_problem);
-            end
-          end
-          reg_read(addr, rdata, read_resp, ar_cycle, read_aborted);
-        join
-        served = 1'b1;
-      end
-
-      // Note every handshake until both accesses and the probe are done
-      while (!served) begin
-        @(posedge i_clk);
-        if (o_awvalid && i_awready) begin
-          aw_taken++;
-          if (aw_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = cycle;
-            extra_name = "AW";
-          end
-        end
-        if (o_wvalid && i_wready) begin
-          w_taken++;
-          if (w_taken > 1 && extra_cycle == 0) begin
-            extra_cycle = cycle;
-            extra_name = "W";
-          end
-        end
-        if (i_bvalid && b_rise == 0) b_rise = cycle;
-        if (i_bvalid && bready_hold) begin
-          b_waited++;
-          if (b_waited == BREADY_HOLD) bready_hold <= 1'b0;
-        end
-        if (o_bready && i_bvalid && b_taken == 0) b_taken = cycle;
-        if (i_rvalid && r_first == 0) r_first = cycle;
-        if (o_rready && i_rvalid && r_taken == 0) r_taken = cycle;
-      end
-    join
-    bready_hold <= 1'b0;
-    u_axil.set_fixed(1'b0);
-    if (write_problem != "") fail($sformatf("%s: %s", where, write_problem));
-    if (probe_problem != "") fail($sformatf("%s: write of no bytes: %s", where, probe_problem));
-    aborted = write_aborted || read_aborted || probe_aborted;
+    // Log the accesses that ended, the write with the cycle in which bvalid rose
+    if (write_done) last_hs_cycle = hs_cycle;
+    if (regs_fd != 0 && write_done) begin
+      $fdisplay(regs_fd, "W %0d %03h %08h %01h %0d %0d %0d", job_index, addr, wdata, strobes,
+                resp, hs_cycle, b_rise);
+    end
+    if (regs_fd != 0 && read_done) begin
+      $fdisplay(regs_fd, "R %0d %03h %08h %0d %0d", job_index, addr, rdata, read_resp, ar_cycle);
+    end
     if (aborted) return;
 
-    // Check the order against the write's handshakes
+    // Check the timing of the B beats and the responses
     if (b_rise != hs_cycle + 1) begin
       fail($sformatf("%s: bvalid of write %03h rose in cycle %0d, taken in %0d", where, addr,
                      b_rise, hs_cycle));
     end
-    if (probe_b_cycle != probe_hs_cycle + 1) begin
+    if (probe_b_delay != 1) begin
       fail($sformatf("%s: bvalid of the write of no bytes rose %0d cycles after it was taken",
-                     where, probe_b_cycle - probe_hs_cycle));
+                     where, probe_b_delay));
     end
-    if (resp != OKAY || read_resp != OKAY || probe_resp != OKAY) begin
-      fail($sformatf("%s: write answered %s, read %s, write of no bytes %s", where,
-                     u_axil.resp_name(resp), u_axil.resp_name(read_resp),
-                     u_axil.resp_name(probe_resp)));
-    end
-    if (ar_cycle < hs_cycle) begin
-      fail($sformatf("%s: read of %03h taken in cycle %0d, before the write in %0d", where,
-                     addr, ar_cycle, hs_cycle));
-    end
-    if (r_first <= b_taken) begin
-      fail($sformatf("%s: read of %03h answered in cycle %0d, not after the write's B in %0d",
-                     where, addr, r_first, b_taken));
-    end
-    if (aw_taken != 2 || w_taken != 2) begin
-      fail($sformatf("%s: %0d AW and %0d W handshakes for two writes", where, aw_taken,
-                     w_taken));
-    end else if (extra_cycle < r_taken) begin
-      fail($sformatf("%s: %s of the second write taken in cycle %0d, before the read's R in %0d",
-                     where, extra_name, extra_cycle, r_taken));
+    if (resp != OKAY || read_resp != OKAY) begin
+      fail($sformatf("%s: write answered %s, read %s", where, u_axil.resp_name(resp),
+                     u_axil.resp_name(read_resp)));
     end
   endtask
 
