@@ -455,7 +455,10 @@ that follow a reset. The host takes these commands.
      - A read checked against a value under a mask, or logged for the
        checker
    * - ``write_read A D RA VALUE``
-     - A write and a read presented in the same cycle
+     - A write and a read presented in the same cycle, then a write of no
+       bytes to A. The read must be taken no earlier than the write and
+       answered with VALUE after the write's B, and the second write must
+       wait for the read's R
    * - ``poll A VALUE MASK LIMIT``
      - Reads until the masked value matches, failing after a cycle limit
    * - ``wait N``, ``wait_columns N LIMIT``

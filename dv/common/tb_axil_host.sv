@@ -331,6 +331,7 @@ module tb_axil_host #(
     bit read_aborted;
     bit probe_aborted;
     bit served;
+    realtime served_time;
     b_rise = 0;
     b_taken = 0;
     b_waited = 0;
@@ -362,6 +363,7 @@ module tb_axil_host #(
           read(raddr, rdata, rresp, ar_cycle, read_aborted, read_problem);
         join
         served = 1'b1;
+        served_time = $realtime;
       end
 
       // Note every handshake until both accesses and the probe are done
@@ -391,7 +393,12 @@ module tb_axil_host #(
         if (o_rready && i_rvalid && r_taken == 0) r_taken = i_cycle;
       end
     join
-    b_hold <= 1'b0;
+
+    // Return after the edge that ended the last access, whichever order the simulator woke
+    // the processes in. A next access started in that time step would drive the requests
+    // from another process than the one that clears them, and their order is then not kept.
+    if ($realtime == served_time) @(posedge i_clk);
+    if (b_hold) b_hold <= 1'b0;
     set_fixed(1'b0);
     write_done = !write_aborted;
     read_done = !read_aborted;

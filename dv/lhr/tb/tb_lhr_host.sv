@@ -707,22 +707,27 @@ module tb_lhr_host #(
           logic [DATA_W-1:0] read_data;
           logic [1:0] read_resp;
           longint unsigned hs_cycle;
-          longint unsigned b_cycle;
+          longint unsigned b_rise;
           longint unsigned read_cycle;
-          bit read_aborted;
+          longint unsigned probe_b_delay;
+          bit write_done;
+          bit read_done;
+          string problems[$];
+          int unsigned generation;
           bus_take();
-          u_axil.set_fixed(1'b1);
-          fork
-            lite_write(num(words[1]), num(words[2]), '1, resp, hs_cycle, b_cycle, aborted);
-            lite_read(num(words[3]), read_data, read_resp, read_cycle, read_aborted);
-          join
-          u_axil.set_fixed(1'b0);
-          bus_give(reset_count);
-          // The read may be taken with the write's last half, and returns the written value
-          if (!aborted && !read_aborted && (read_cycle < hs_cycle
-                                             || read_data != num(words[4]))) begin
-            fail($sformatf("%s: read of %s taken in cycle %0d, write taken in %0d, read %08h",
-                           where, words[3], read_cycle, hs_cycle, read_data));
+          generation = reset_count;
+          u_axil.write_beside_read(num(words[1]), num(words[2]), num(words[3]), resp, hs_cycle,
+                                   b_rise, write_done, read_data, read_resp, read_cycle,
+                                   read_done, probe_b_delay, aborted, problems);
+          bus_give(generation);
+          foreach (problems[i]) fail($sformatf("%s: %s", where, problems[i]));
+          if (!aborted && read_data != num(words[4])) begin
+            fail($sformatf("%s: read of %s beside a write gave %08h, expected %08h", where,
+                           words[3], read_data, num(words[4])));
+          end
+          if (!aborted && (b_rise != hs_cycle + 1 || probe_b_delay != 1)) begin
+            fail($sformatf("%s: bvalid rose %0d and %0d cycles after the two writes were taken",
+                           where, b_rise - hs_cycle, probe_b_delay));
           end
         end
         "poll": begin

@@ -367,13 +367,6 @@ measured at the ports. The test figures are those of the CI run of commit
   the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
   word, so 37.5 % of the bits of the 128 register-file macros are unused.
-- The host's check of a write and a read presented together (regs) accepts
-  the read in the cycle of the write's last half and requires the written
-  value, but does not check that the R beat follows the write's B. A
-  stricter form of it failed under Verilator with the read taken two cycles
-  before the write, for a testbench timing reason that was not found, and
-  was taken back. The register slave's proof and its harness simulation
-  (make formal, axil and sim_axil) check that order.
 - Every unit has paths straight from an input to an output: the reset's
   gating of its valid and ready outputs (the event port's `o_evt_ready` is
   the reset itself), the pass abort to the histogram's word valid, the
