@@ -96,10 +96,12 @@ and runs of the same testbenches, which are needed because the simulator
 counts no line or branch coverage. A top-level case is generated once in a
 tree and kept in build/cases, so the coverage run reuses the cases of
 `make test`. Run with `JOBS=2` and an empty HOME in a clean clone of commit
-f1b51f7, on an otherwise idle eight-core machine, `.ci/run` passed in 25.2
-minutes of wall time and 92.8 minutes of CPU time (46.2 of them in
-`make coverage`).
-dv/coverage/README.rst gives the figure of each target.
+94877b1, on an otherwise idle eight-core machine, `.ci/run` passed in 28.7
+minutes of wall time and 114.1 minutes of CPU time (60.2 of them in
+`make coverage`). A run at commit f1b51f7, before the last testbench
+changes, took 92.8 minutes of CPU time on the same machine, so the figure
+varies by about a fifth from run to run. dv/coverage/README.rst gives the
+figure of each target of the run at f1b51f7.
 
 These targets run outside CI:
 
@@ -172,7 +174,7 @@ and the write master's change, gave the same figures.
 | Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr-all |
 | Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
-| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit f1b51f7 in 92.8 minutes of CPU time and 25.2 minutes of wall time: lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
+| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit 94877b1 in 114.1 minutes of CPU time and 28.7 minutes of wall time (92.8 and 25.2 at commit f1b51f7): lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
 
 ## Known issues
 
