@@ -729,6 +729,10 @@ module tb_lhr_host #(
             fail($sformatf("%s: bvalid rose %0d and %0d cycles after the two writes were taken",
                            where, b_rise - hs_cycle, probe_b_delay));
           end
+          if (!aborted && (resp != OKAY || read_resp != OKAY)) begin
+            fail($sformatf("%s: write answered %s, read %s", where, u_axil.resp_name(resp),
+                           u_axil.resp_name(read_resp)));
+          end
         end
         "poll": begin
           forever begin
