@@ -46,6 +46,7 @@ module ty_stream_rd
   logic    [   FILL_W-1:0] credit_r;
   logic                    req_valid_r;
   addr_t                   addr_r;
+  logic    [AXI_ADDR_W-1:PAGE_LSB] page_next_r;
   rd_req_t                 req_r;
   logic    [    PTR_W-1:0] wr_ptr_r;
   logic    [    PTR_W-1:0] rd_ptr_r;
@@ -53,7 +54,9 @@ module ty_stream_rd
   logic                    read_pend_r;
   logic                    read_bank_r;
 
+  logic    [  BEATS_W-1:0] page_room;
   logic    [  BEATS_W-1:0] burst_len;
+  logic                    page_end;
   logic                    issue;
   logic                    beat_in;
   logic                    read_go;
@@ -64,12 +67,14 @@ module ty_stream_rd
 
   // Burst length, cut at 4 KiB
   always_comb begin
-    logic [BEATS_W-1:0] page_room;
     page_room = BEATS_W'(PAGE_BEATS) - BEATS_W'(addr_r[PAGE_LSB-1:BEAT_LSB]);
     burst_len = BEATS_W'(MAX_BURST);
     if (page_room < burst_len) burst_len = page_room;
     if (left_r < burst_len) burst_len = left_r;
   end
+
+  // A burst never crosses 4 KiB, so the page number steps only when a burst ends on the boundary
+  assign page_end = (burst_len == page_room);
 
   assign issue = active_r && !i_stop && !req_valid_r && (left_r != '0) &&
                  (burst_len <= BEATS_W'(credit_r));
@@ -112,11 +117,18 @@ module ty_stream_rd
     end
   end
 
+  // Next page number precomputed, because a 40-bit add after the burst length misses the clock.
+  // Issues are at least two cycles apart, so the increment of the last address is ready in time.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      addr_r <= i_addr;
-    end else if (issue) begin
-      addr_r     <= addr_r + (AXI_ADDR_W'(burst_len) << BEAT_LSB);
+      addr_r      <= i_addr;
+      page_next_r <= i_addr[AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
+    end else begin
+      page_next_r <= addr_r[AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
+    end
+    if (!i_start && issue) begin
+      addr_r[PAGE_LSB-1:0] <= addr_r[PAGE_LSB-1:0] + (PAGE_LSB'(burst_len) << BEAT_LSB);
+      if (page_end) addr_r[AXI_ADDR_W-1:PAGE_LSB] <= page_next_r;
       req_r.addr <= addr_r;
       req_r.len  <= AXI_LEN_W'(burst_len - 1'b1);
     end
@@ -176,6 +188,9 @@ module ty_stream_rd
   a_req_no_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid |-> (32'(o_req.addr[PAGE_LSB-1:BEAT_LSB]) + 32'(o_req.len)) < PAGE_BEATS);
+  a_page_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !i_start |-> page_next_r == addr_r[AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
   a_req_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> 32'(o_req.len) < MAX_BURST);
   a_beat_has_room :
