@@ -146,10 +146,12 @@ mutants-fps:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and timing of one unit (UNIT=ty_build) or the whole design at the slow corner.
+# Synthesis and timing at the slow corner of the three blocks, or of one unit (UNIT=ty_build).
 # Units of Tychy-LHR (UNIT=ty_lhr_top) and Tychy-FPS (UNIT=ty_fps_top) take their own file list
-# and constraints.
+# and constraints. Without UNIT, synth takes the three tops and pnr every unit of every block.
 UNIT      ?= ty_pta_top
+every_block = $(filter file,$(origin UNIT))
+SYNTH_TOPS := ty_pta_top ty_lhr_top ty_fps_top
 lhr_unit   = $(filter ty_lhr_%,$(UNIT))
 fps_unit   = $(filter ty_fps_%,$(UNIT))
 SYNTH_F   ?= $(if $(lhr_unit),$(LHR_F),$(if $(fps_unit),$(FPS_F),$(RTL_F)))
@@ -170,10 +172,17 @@ SYNTH_KEEP_PORTS        = $(PROOF_MODULES_$(UNIT))
 EQUIV_UNGUARDED         = $(PROOF_NO_GLITCH_CHECK_$(UNIT))
 EQUIV_DONT_CARE_MODULES = $(PROOF_X_DONT_CARE_$(UNIT))
 
-.PHONY: synth equiv pnr pnr-equiv pnr-all pnr-report pnr-all-lhr pnr-report-lhr pnr-all-fps pnr-report-fps
+.PHONY: synth equiv pnr pnr-unit pnr-equiv pnr-all pnr-report pnr-all-lhr pnr-report-lhr pnr-all-fps pnr-report-fps
 
+# Each block's netlist must meet the clock, before and after the layout estimate
 synth:
+ifneq ($(every_block),)
+	@status=0; for top in $(SYNTH_TOPS); do \
+	  $(MAKE) --no-print-directory synth UNIT=$$top || status=1; \
+	done; python3 syn/synth_report.py $(SYNTH_TOPS) || status=1; exit $$status
+else
 	$(call SYNTH_RUN,$(UNIT),$(SYNTH_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
+endif
 
 # Synthesized netlist against its RTL
 equiv: synth
@@ -223,8 +232,21 @@ $(SYNTH_DIR)/$(UNIT).v: $(PNR_SYNTH_SOURCES)
 # unit cannot change what its proof compares
 PNR_SYNTH := $(PNR_DIR)/synth
 
+# Layout of every unit of every block, or of one unit, each checked against the sign-off criteria
+pnr:
+ifneq ($(every_block),)
+	$(MAKE) --no-print-directory pnr-all PNR_UNITS="$(PNR_UNITS_ALL)"
+else
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
+	python3 syn/pnr_report.py $(UNIT)
+endif
+
+# The proof of ty_attn's synthesized netlist takes about 22 minutes
+EQUIV_WALL_S_ty_attn := 3600
+
 # Layout of one unit to GDS, then the routed netlist against its RTL
-pnr: $(SYNTH_DIR)/$(UNIT).v
+pnr-unit: export EQUIV_WALL_S = $(or $(EQUIV_WALL_S_$(UNIT)),1800)
+pnr-unit: $(SYNTH_DIR)/$(UNIT).v
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_SYNTH)
 	git describe --always --dirty > $(PNR_DIR)/commit.txt
@@ -237,10 +259,11 @@ pnr: $(SYNTH_DIR)/$(UNIT).v
 pnr-equiv:
 	$(call PNR_EQUIV_RUN,$(UNIT),$(PNR_SYNTH)/$(UNIT).v,$(PNR_SYNTH)/stages,$(call PNR_NETLIST,$(UNIT),$(PNR_DIR)),$(PNR_DIR)/equiv,$(SYNTH_F))
 
-# Units laid out one by one, the selector last, and the units of Tychy-LHR and Tychy-FPS
-PNR_UNITS     ?= ty_regs ty_cmd ty_axi_rd ty_axi_wr ty_build ty_qry ty_dist ty_out ty_kvc ty_hash ty_attn ty_topk
-PNR_UNITS_LHR ?= ty_lhr_regs ty_lhr_ingest ty_lhr_peak ty_lhr_wr ty_lhr_range ty_lhr_hist
-PNR_UNITS_FPS ?= ty_fps_regs ty_fps_ctl ty_fps_rd ty_fps_wr ty_fps_accum ty_fps_lanes ty_fps_vox ty_fps_store
+# Units laid out one by one, the largest first, and the units of Tychy-LHR and Tychy-FPS
+PNR_UNITS     ?= ty_attn ty_kvc ty_topk ty_hash ty_out ty_dist ty_build ty_qry ty_axi_wr ty_cmd ty_regs ty_axi_rd
+PNR_UNITS_LHR ?= ty_lhr_hist ty_lhr_range ty_lhr_peak ty_lhr_wr ty_lhr_regs ty_lhr_ingest
+PNR_UNITS_FPS ?= ty_fps_lanes ty_fps_store ty_fps_vox ty_fps_accum ty_fps_wr ty_fps_rd ty_fps_regs ty_fps_ctl
+PNR_UNITS_ALL := $(PNR_UNITS) $(PNR_UNITS_FPS) $(PNR_UNITS_LHR)
 PNR_JOBS      ?= 2
 
 # Every unit, PNR_JOBS at a time; a unit's stamp is written only when its layout and proof pass
@@ -260,7 +283,7 @@ $(BUILD)/synth/%/pnr.stamp: $$(call pnr_sources,$$*)
 	@mkdir -p $(@D)
 	@echo "pnr: $* started, log in $(@D)/pnr.log"
 	@date +%s > $@.start
-	$(MAKE) --no-print-directory -j 1 pnr UNIT=$* > $(@D)/pnr.log 2>&1 || \
+	$(MAKE) --no-print-directory -j 1 pnr-unit UNIT=$* > $(@D)/pnr.log 2>&1 || \
 	  { echo "pnr: $* failed, see $(@D)/pnr.log"; exit 1; }
 	python3 syn/pnr_report.py $*
 	@touch -d @$$(cat $@.start) $@
