@@ -29,7 +29,14 @@ Unit interfaces
 ---------------
 
 Every stream between units is a valid/ready handshake. The control signals
-that ``ty_lhr_regs`` drives are registered.
+that ``ty_lhr_regs`` drives are registered, and every output of a unit that
+another unit reads comes from registers, with no combinational path from an
+input of the unit. Valid outputs between units are low from the first reset
+edge on, because they come from reset registers. A ready between units may be
+high in reset, and the receiving unit's reset then wins over the transfer, so
+nothing taken in reset is kept. The reset gates only the outputs that are
+ports of the block (``o_evt_ready``, the AXI ready and valid outputs and
+``o_irq``), as the interface specification requires.
 
 .. list-table:: Control from the registers
    :header-rows: 1
@@ -75,7 +82,7 @@ that ``ty_lhr_regs`` drives are registered.
      - Start the process pass of a buffer in all four lanes. ``pass_done``
        pulses when the last zero of every lane has been written
    * - ``pass_abort``
-     - Stop a pass (``stop``). The buffer is left with counts
+     - Stop a pass, one cycle after ``stop``. The buffer is left with counts
 
 The histogram streams each lane's words to its peak unit in address order
 (``word_valid``, ``word_ready``, ``word``), 1,024 words a pass. Word address
@@ -84,7 +91,7 @@ word in bits 10 j + 9 to 10 j.
 
 Ingest offers the column's metadata (``col_meta_t``) with ``meta_valid``.
 The handshake completes when every peak lane and the ranging unit are ready,
-and ingest starts the pass in the same cycle. Each peak lane takes its four
+and ingest starts the pass in the next cycle. Each peak lane takes its four
 totals, ranging queues the whole metadata for the column record.
 
 Each peak lane gives ``ret_t`` entries (returns and one end mark a column) to
@@ -193,7 +200,8 @@ both indices and leaves the freeze.
 ``stop`` clears the waiting count and the column flags and holds
 ``rec_ready`` low. Once the beats of every issued burst have been presented,
 the buffer is flushed. Issued bursts complete and their responses are handled
-as usual.
+as usual. ``rec_ready`` comes from registers alone and may be high in reset,
+where the reset of the buffer and its counts wins over the push.
 
 The writer is busy while it holds a record, an AW, an outstanding burst, a
 flush, a registered response or a status pulse. ``RING_WAIT`` counts the
@@ -246,9 +254,8 @@ through a second register as increments, one a lane.
    * - 0
      - Beat and its judging state registered. ``o_evt_ready`` is
        ``i_rst_n``, so the port takes a beat in every cycle out of reset.
-       This is a combinational path from an input to an output, which the
-       port budgets leave no time for once layout times the reset, from
-       clock tree synthesis on (Synthesis and layout, Constraints)
+       This combinational path from the reset to a port of the block is
+       the one the interface specification requires, and it is kept
    * - 1
      - Gate and bin of each slot, taken, gated or lost, channel totals,
        column open, close or drop, buffer state
@@ -258,17 +265,23 @@ through a second register as increments, one a lane.
 
 The start and stop pulses act on the cycle in which they arrive and win over
 the beat that is then in cycle 1. A beat on the port in the cycle of a start
-or stop is lost, because it sees the clear pass or ``ENABLE`` cleared. ``o_clearing`` is set from the start
-cycle to the cycle after the histogram's clear pass ends, and ``o_busy`` is
-``o_clearing`` or any buffer FULL or PROC.
+or stop is lost, because it sees the clear pass or ``ENABLE`` cleared.
+``o_clearing`` is set from the cycle after the start to the cycle after the
+histogram's clear pass ends, and ``o_busy`` is ``o_clearing`` or any buffer
+FULL or PROC. The registers add their own start pulse to ``STATUS.CLEARING``
+and ``STATUS.BUSY``, so both read 1 from the start cycle on as before.
+``GATE_START``, ``BIN_SHIFT`` and the channel enable mask are copied into
+registers every cycle. The copies are exact, because the configuration is
+static while ``ENABLE`` is set and a beat is lost until the start.
 
 The buffers take turns. A column accumulates in the buffer after the one
 that accumulated last, and the column is dropped when that buffer is not
 FREE. The other buffer cannot be FREE then, because it holds an earlier
 column, whose pass runs first. Each buffer keeps the metadata of its column:
 the number, the azimuth, the shot count, the drop count taken when the column
-opened, and the 16 in-gate totals. The saturation flags come from the
-histogram when the metadata is offered.
+opened, and the 16 in-gate totals. The saturation flags are copied from
+the histogram every cycle, and the copy of a drained buffer is final when the
+offer is set.
 
 .. list-table:: Buffer states
    :header-rows: 1
@@ -283,17 +296,21 @@ histogram when the metadata is offered.
      - The column's COLUMN beat, which adds one to ``COLUMNS`` and marks
        the buffer for ``SAT_CHANNELS``
    * - FULL to PROC
-     - The metadata handshake of the oldest FULL buffer. The offer is made
-       only once the histogram reports the buffer drained (``accum_idle``)
-       and the previous pass has ended (it may end in the same cycle), and
-       never while halted or in the stop cycle. The pass starts in the
-       handshake cycle
+     - The cycle after the metadata handshake of the oldest FULL buffer, in
+       which ``pass_start`` is high. The offer is registered. It is set in
+       the cycle after the histogram reports the buffer drained
+       (``accum_idle``) and the previous pass has ended (it may end in that
+       same cycle), and it is withdrawn in the cycle after a halt or stop
+       rises. A handshake in the cycle in which a halt rises starts its pass
+       as usual, and one in the stop cycle starts none
    * - PROC to FREE
      - ``pass_done``. A beat in the ``pass_done`` cycle sees the buffer
        FREE
    * - Any to FREE
-     - ``start`` or ``stop``. ``stop`` also aborts the pass
-       (``pass_abort``) in its own cycle
+     - ``start``, or the cycle after ``stop``, in which ``pass_abort``
+       aborts the histogram's pass. In the stop cycle every buffer but the
+       one in its pass, or the one whose pass starts in that cycle, becomes
+       FREE, so PROC always matches the pass of the histogram
 
 ``SAT_CHANNELS`` counts a closed column's saturated channels once its
 buffer has drained, so the flags of its last increments are included, and a
@@ -359,8 +376,9 @@ every read still in flight, so backpressure stops the reads and never loses
 a word. A lane is done when its last zero has been written, and
 ``pass_done`` is one cycle long when all four lanes are done. The last few
 words may still sit in the FIFOs at that point. ``pass_abort`` flushes the
-FIFOs and stops the pass in its own cycle, and ``word_valid`` is low in that
-cycle.
+FIFOs and stops the pass at the end of its cycle. ``word_valid`` comes from
+the FIFO alone, so a word may still be offered in the abort cycle. The peak
+lanes saw the stop one cycle earlier, hold no pass and take nothing then.
 
 The clear pass writes zero to one word of all eight buffers a cycle and
 takes 1,024 cycles. Ingest starts it in the cycle after reset and after each
@@ -381,7 +399,7 @@ A buffer changes hands only when the pipelines that use it have drained:
 
 The last event of a column reaches the histogram two cycles after its beat
 and drains four cycles later. With the peak lanes taking one word every four
-cycles, the unit testbench measures at most 4,089 cycles from a COLUMN beat
+cycles, the unit testbench measures at most 4,091 cycles from a COLUMN beat
 to the buffer being FREE, against the limit of 4,160 (``make
 test-lhr-unit``).
 
@@ -433,10 +451,10 @@ Constraints).
      - 162 ps
      - ``GATE_START`` through the gate, the taken flag and a channel total
 
-``o_word_valid`` of each lane is ``fifo_valid`` gated by ``i_pass_abort`` in
-the same cycle, so ``ty_lhr_hist`` has a combinational path from an input to
-an output. The port budgets leave no time for such a path (Synthesis and
-layout, Constraints).
+The figures above came from builds that still had combinational paths from
+inputs to outputs (``pass_abort`` to ``word_valid`` in the histogram, the
+metadata offer and pass start in ingest). Neither unit has one now. The port
+budgets leave no time for such a path (Synthesis and layout, Constraints).
 
 Peak detection
 --------------
@@ -477,8 +495,9 @@ modules with their types in ``ty_lhr_peak_pkg``.
      - Stalls the lane from the cycle after it rises
    * - ``i_meta_valid``, ``o_meta_ready``, ``i_total``
      - The four totals of the lane's channels. ``o_meta_ready`` depends only
-       on the lane's registers and the reset, so the top can AND every
-       unit's ready into ``i_meta_valid``
+       on the lane's registers, so the top can AND every unit's ready into
+       ``i_meta_valid``. It may be high in reset, where the reset of the
+       pass state wins over the handshake
    * - ``i_word_valid``, ``o_word_ready``, ``i_word``
      - The 1,024 words of the pass in address order
    * - ``o_ret_valid``, ``i_ret_ready``, ``o_ret``
@@ -629,7 +648,9 @@ Stop and halt
 
 ``i_stop`` clears every valid bit, the pass, the thresholds, the list, the
 out buffer and the FIFO in one cycle. The delay line keeps its counts, which
-the position masks hide from the next pass. ``i_halted`` is registered
+the position masks hide from the next pass. The histogram aborts its pass one
+cycle after the stop and may offer a word in that cycle, which the lane does
+not take because it holds no pass. ``i_halted`` is registered
 before it reaches the enable, so the lane takes no word and pushes no return
 from the cycle after it rises. The FIFO keeps offering its head, and ranging
 stalls on its own.
@@ -757,7 +778,8 @@ its side-band types and the field positions of the records.
      - Configuration. Only ``GATE_START``, ``BIN_SHIFT``, ``RANGE_SCALE``,
        ``OUT_SHIFT`` and the channel table are read
    * - ``i_stop``, ``i_halted``
-     - Discard all work in this cycle, and hold the pipeline
+     - Discard all work in this cycle, and hold the pipeline from the
+       cycle after the halt rises
    * - ``i_meta_valid``, ``o_meta_ready``, ``i_meta``
      - Column metadata at the start of its process pass
    * - ``i_ret_valid[4]``, ``o_ret_ready[4]``, ``i_ret[4]``
@@ -765,24 +787,33 @@ its side-band types and the field positions of the records.
    * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
      - Records to the writer
    * - ``o_cnt``, ``o_busy``
-     - ``point`` pulses when the writer takes a point record. Busy flag
+     - ``point`` pulses in the cycle after the writer takes a point record.
+       Busy flag
 
 Columns and lanes
 ~~~~~~~~~~~~~~~~~
 
 The metadata of each column is pushed into a four-entry ``ty_fifo`` at the
-metadata handshake, and ``o_meta_ready`` is the FIFO's ready, held low in
-reset. The head of the FIFO is the column being ranged. The azimuth code at
+metadata handshake, and ``o_meta_ready`` is the FIFO's ready. It may be high
+in reset, where the FIFO's reset wins over the push. The head of the FIFO is the column being ranged. The azimuth code at
 stage 16 and the packing of both records read that column's azimuth, channel
 totals and saturation mask at the head, so the pipeline never holds returns
 of two columns at once.
 
-In every cycle in which the front segment moves and no halt is seen, the
-unit takes one return from the lanes in round-robin order, starting at the
-lane after the one served last. A lane whose head is an end mark is passed
-over, so an eligible lane waits at most three takes. When all four lanes
-show their end marks, the four marks are taken together and a column token
-enters the pipeline behind the column's last return. The records of a lane
+The unit chooses from lane heads that it has seen in the previous cycle. A
+register notes each lane that offered a head and was not served, and
+another notes whether that head is an end mark. The valid/ready rule holds
+such a head in place, so the choice and ``o_ret_ready`` come from registers
+alone and no input reaches a ready. In every cycle in which the front
+segment moves and the registered halt is low, the unit takes one noted
+return in round-robin order, starting at the lane after the one served last.
+A lane whose head is an end mark is passed over, so a noted return waits at
+most three takes. When all four lanes have noted end marks, the four marks
+are taken together and a column token enters the pipeline behind the
+column's last return. A lane served in one cycle is noted again one cycle
+later, so the unit takes one return a cycle while two lanes or more have
+returns waiting, and one every two cycles from a lane served alone. A column
+holds at most 64 returns, which is small against the process pass. The records of a lane
 leave in the order the lane gave them, which keeps each channel's returns in
 ascending bin.
 
@@ -842,9 +873,9 @@ stage 2 takes the place of the dividend and divisor registers. A writer
 stall holds the returns in place, segment by segment, and no record is lost
 or repeated.
 
-``i_halted`` reaches the enables only through a register. No return is taken
-while ``i_halted`` or its register is high, so none from the cycle in which
-the halt rises. The output buffer takes no record from the next cycle on, so
+``i_halted`` reaches the enables and the readies only through a register. No
+return is taken while the register is high, so none from the cycle after the
+halt rises. The output buffer takes no record from the next cycle on, so
 at most its two entries leave during a halt. The segments before it keep
 moving until their buffers are full, and then hold.
 
@@ -1035,6 +1066,7 @@ q = 0, the largest filtered values, exact divisions, both clamp limits of
 the range and of every coordinate hit exactly, every quadrant and its edges,
 heavy backpressure and halts, lanes that finish in different orders, empty
 lanes and columns, stops and resets in mid-traffic with metadata offered in
-the first cycle after reset. It also checks the round-robin bound and one
-take a cycle. ``python3 dv/lhr/unit/range/run_range.py`` runs it on eight
+the first cycle after reset, and random metadata offered in reset. It also
+checks the round-robin bound over the noted returns, one take a cycle while
+a return is noted, and at most two cycles a return over each column. ``python3 dv/lhr/unit/range/run_range.py`` runs it on eight
 seeds from a random start state.
