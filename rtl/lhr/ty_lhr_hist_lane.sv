@@ -87,7 +87,6 @@ module ty_lhr_hist_lane
   logic  [  OUT_CNT_W-1:0]                    out_count;
   logic  [IN_FLIGHT_W-1:0]                    out_held;
   logic                                       out_ready;
-  logic                                       fifo_valid;
 
   // RAM ports, one pair a buffer
   logic  [    BUFFERS-1:0]                    ram_we;
@@ -237,14 +236,11 @@ module ty_lhr_hist_lane
       .i_valid(out_valid_r),
       .o_ready(out_ready),
       .i_data (out_data_r),
-      .o_valid(fifo_valid),
+      .o_valid(o_word_valid),
       .i_ready(i_word_ready),
       .o_data (o_word),
       .o_count(out_count)
   );
-
-  // Offer nothing in the cycle of an abort, which the peak lanes see too
-  assign o_word_valid = fifo_valid && !i_pass_abort;
 
   // Route each buffer's ports to the increment pipeline, the pass or the clear, and leave the
   // RAMs alone in reset
@@ -308,9 +304,9 @@ module ty_lhr_hist_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> out_ready);
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_word_valid && !i_word_ready |=> i_pass_abort || (o_word_valid && $stable(
+    o_word_valid && !i_word_ready && !i_pass_abort |=> o_word_valid && $stable(
       o_word
-  )));
+  ));
 `endif
 
 endmodule

@@ -82,6 +82,11 @@ module ty_lhr_ingest
   logic                                          beat_run_r;
   logic                                          engine_run;
 
+  // Configuration copies
+  logic       [    CHANNELS-1:0]                 chan_enable_r;
+  logic       [       TDC_W-1:0]                 gate_start_r;
+  logic       [ BIN_SHIFT_W-1:0]                 bin_shift_r;
+
   // Column and buffer state
   col_state_e                                    col_state_r;
   buf_t                                          accum_buf_r;
@@ -96,6 +101,14 @@ module ty_lhr_ingest
   logic                                          clearing_r;
   logic                                          hist_clearing_r;
   logic                                          clear_start_r;
+
+  // Metadata offer and pass control
+  logic                                          offer;
+  logic                                          meta_valid_r;
+  logic                                          meta_take;
+  logic                                          pass_start_r;
+  logic                                          pass_abort_r;
+  logic       [     BUFFERS-1:0][  CHANNELS-1:0] sat_r;
 
   // Beat decode
   evt_slot_t  [       LANES-1:0]                 slot;
@@ -137,6 +150,13 @@ module ty_lhr_ingest
     end
   end
 
+  // Copy the configuration, static while the engine is enabled
+  always_ff @(posedge i_clk) begin
+    chan_enable_r <= i_chan_enable;
+    gate_start_r  <= i_gate_start;
+    bin_shift_r   <= i_bin_shift;
+  end
+
   always_ff @(posedge i_clk) begin
     beat_kind_r <= evt_kind_e'(i_evt_kind);
     beat_data_r <= i_evt_data;
@@ -156,15 +176,15 @@ module ty_lhr_ingest
       logic [TDC_W-1:0] shifted;
       logic in_gate;
       slot[l] = evt_slot_t'(beat_data_r[l*SLOT_W+:SLOT_W]);
-      diff = {1'b0, slot[l].code} - {1'b0, i_gate_start};
-      shifted = diff[TDC_W-1:0] >> i_bin_shift;
+      diff = {1'b0, slot[l].code} - {1'b0, gate_start_r};
+      shifted = diff[TDC_W-1:0] >> bin_shift_r;
       in_gate = !diff[TDC_W] && shifted[TDC_W-1:BIN_W] == '0;
       slot_bin[l] = shifted[BIN_W-1:0];
       slot_lost[l] = is_events && slot[l].valid && !accumulating;
       slot_gated[l] = is_events && slot[l].valid && accumulating
-                   && !(in_gate && i_chan_enable[{LANE_W'(l), slot[l].channel}]);
+                   && !(in_gate && chan_enable_r[{LANE_W'(l), slot[l].channel}]);
       slot_taken[l] = is_events && slot[l].valid && accumulating
-                   && in_gate && i_chan_enable[{LANE_W'(l), slot[l].channel}];
+                   && in_gate && chan_enable_r[{LANE_W'(l), slot[l].channel}];
       chan_taken[{LANE_W'(l), slot[l].channel}] = slot_taken[l];
     end
   end
@@ -196,16 +216,25 @@ module ty_lhr_ingest
     end
   end
 
-  // Move the buffers through FREE, ACCUM, FULL and PROC
+  // Move the buffers through FREE, ACCUM, FULL and PROC. The histogram sees the stop through
+  // pass_abort one cycle later, so a stop frees the buffer of a running or starting pass only
+  // with that abort, which keeps PROC equal to the histogram's pass.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start || i_stop) begin
+    if (!i_rst_n || i_start || pass_abort_r) begin
       for (int b = 0; b < BUFFERS; b++) buf_state_r[b] <= BUF_FREE;
       proc_next_r <= '0;
       proc_buf_r  <= '0;
+    end else if (i_stop) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (buf_state_r[b] != BUF_PROC || (i_pass_done && proc_buf_r == buf_t'(b))) begin
+          buf_state_r[b] <= BUF_FREE;
+        end
+      end
+      if (pass_start_r) buf_state_r[proc_next_r] <= BUF_PROC;
     end else begin
       if (col_close) buf_state_r[accum_buf_r] <= BUF_FULL;
       if (open_accum) buf_state_r[next_accum_r] <= BUF_ACCUM;
-      if (o_pass_start) begin
+      if (pass_start_r) begin
         buf_state_r[proc_next_r] <= BUF_PROC;
         proc_buf_r               <= proc_next_r;
         proc_next_r              <= proc_next_r + 1'b1;
@@ -244,20 +273,41 @@ module ty_lhr_ingest
     end
   end
 
+  // Register the offer, which is withdrawn in the cycle after a halt or stop. The offer waits
+  // for the handshake's pass start, so a buffer is offered once.
+  assign offer = buf_state_r[proc_next_r] == BUF_FULL && i_accum_idle[proc_next_r] && pass_free
+              && !meta_take && !pass_start_r && !pass_abort_r && !i_halted && !i_stop && !i_start;
+  assign meta_take = meta_valid_r && i_meta_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r <= 1'b0;
+      pass_start_r <= 1'b0;
+      pass_abort_r <= 1'b0;
+    end else begin
+      meta_valid_r <= offer;
+      pass_start_r <= meta_take && !i_stop && !i_start;
+      pass_abort_r <= i_stop;
+    end
+  end
+
+  // Copy the saturation flags, final once a buffer has drained
+  always_ff @(posedge i_clk) sat_r <= i_sat;
+
   always_comb begin
-    o_meta_valid    = buf_state_r[proc_next_r] == BUF_FULL && i_accum_idle[proc_next_r]
-                   && pass_free && !i_halted && !i_stop;
+    o_meta_valid = meta_valid_r;
     o_meta.number = meta_r[proc_next_r].number;
     o_meta.azimuth = meta_r[proc_next_r].azimuth;
     o_meta.shots = meta_r[proc_next_r].shots;
     o_meta.dropped = meta_r[proc_next_r].dropped;
-    o_meta.saturated = i_sat[proc_next_r];
+    o_meta.saturated = sat_r[proc_next_r];
     o_meta.total = meta_r[proc_next_r].total;
   end
 
-  assign o_pass_start = o_meta_valid && i_meta_ready;
+  // Start the pass in the cycle after the handshake, and abort it in the cycle after a stop
+  assign o_pass_start = pass_start_r;
   assign o_pass_buf   = proc_next_r;
-  assign o_pass_abort = i_stop;
+  assign o_pass_abort = pass_abort_r;
 
   // Count a closed column's saturated channels once its increments have drained
   always_comb begin
@@ -299,9 +349,10 @@ module ty_lhr_ingest
     end
   end
 
-  // Report the clear pass from the start cycle on
+  // Report the clear pass from the cycle after the start, which the registers cover with their
+  // own start pulse
   assign o_clear_start = clear_start_r;
-  assign o_clearing    = clearing_r || i_start;
+  assign o_clearing    = clearing_r;
 
   always_comb begin
     o_busy = o_clearing;
@@ -367,7 +418,25 @@ module ty_lhr_ingest
     i_pass_done |-> buf_state_r[proc_buf_r] == BUF_PROC);
   a_meta_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_meta_valid && !i_meta_ready |=> o_meta_valid || i_halted || i_stop);
+    o_meta_valid && !i_meta_ready && !i_halted && !i_stop |=> o_meta_valid && $stable(
+      o_meta
+  ));
+  a_meta_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_meta_valid |-> buf_state_r[proc_next_r] == BUF_FULL && i_accum_idle[proc_next_r]);
+  a_pass_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pass_start |-> buf_state_r[proc_next_r] == BUF_FULL && $past(
+      meta_take
+  ) && !o_meta_valid);
+  a_abort_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_pass_abort == $past(
+      i_stop
+  ));
+  a_no_pass_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_stop) |-> !o_pass_start);
   a_sat_counted_before_reuse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     open_accum |-> !sat_pending_r[next_accum_r]);

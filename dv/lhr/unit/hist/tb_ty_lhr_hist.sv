@@ -13,9 +13,12 @@ module tb_ty_lhr_hist;
 
   // Ingest presents the last event of a column to the histogram two cycles after the event
   // and marks the buffer FREE one cycle after pass_done, so a column's COLUMN beat lies one
-  // cycle before its last increment here and its FREE one cycle after pass_done.
+  // cycle before its last increment here and its FREE one cycle after pass_done. Ingest also
+  // starts a pass two cycles after it sees the buffer drained, where this bench starts it at
+  // once: one for the registered metadata offer and one for the registered pass start.
   localparam int unsigned INGEST_FRONT = 1;
   localparam int unsigned INGEST_BACK = 1;
+  localparam int unsigned INGEST_START = 2;
 
   // Cycles from the last increment of a buffer to its drain report
   localparam int unsigned IDLE_LIMIT = 8;
@@ -132,10 +135,14 @@ module tb_ty_lhr_hist;
       errors++;
       $display("cycle %0d: output high in reset", cycle);
     end
-    for (int l = 0; l < LANES; l++) took[l] = rst_n && word_valid[l] && word_ready[l];
+    // A word offered in the cycle of an abort is not scored. The peak lanes have seen the stop
+    // in the cycle before and take nothing.
+    for (int l = 0; l < LANES; l++) begin
+      took[l] = rst_n && !pass_abort && word_valid[l] && word_ready[l];
+    end
     if (rst_n) begin
       for (int l = 0; l < LANES; l++) begin
-        if (word_valid[l] && word_ready[l]) begin
+        if (took[l]) begin
           if (expect_q[l].size() == 0) begin
             errors++;
             $display("cycle %0d: lane %0d word with no pass", cycle, l);
@@ -170,8 +177,9 @@ module tb_ty_lhr_hist;
       if (pass_running && pass_done) begin
         int pass_cycles;
         int column_cycles;
-        pass_cycles   = int'(cycle - pass_start_at);
-        column_cycles = int'(cycle - last_inc_at[pass_buffer]) + INGEST_FRONT + INGEST_BACK;
+        pass_cycles = int'(cycle - pass_start_at);
+        column_cycles = int'(cycle - last_inc_at[pass_buffer]) + INGEST_FRONT + INGEST_BACK +
+            INGEST_START;
         if (ready_mode == READY_BIN_A_CYCLE) begin
           if (pass_cycles > worst_pass) worst_pass = pass_cycles;
           if (column_cycles > worst_column) worst_column = column_cycles;

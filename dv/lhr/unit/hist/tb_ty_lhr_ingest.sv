@@ -152,6 +152,8 @@ module tb_ty_lhr_ingest;
   int                                drops_in_long_columns = 0;
   bit                                long_columns = 1'b0;
   int                                reset_edges = 0;
+  bit                                start_q = 1'b0;
+  bit                                stop_q = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -287,6 +289,8 @@ module tb_ty_lhr_ingest;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     reset_edges <= rst_n ? 0 : reset_edges + 1;
+    start_q <= rst_n && start;
+    stop_q <= rst_n && stop;
     for (int l = 0; l < LANES; l++) took[l] = rst_n && word_valid[l] && word_ready[l];
     if (!rst_n) begin
       if (evt_ready !== 1'b0) begin
@@ -335,8 +339,9 @@ module tb_ty_lhr_ingest;
         end
       end
 
-      // Passes end and start as the unit reports them
-      if (pass_done) begin
+      // Passes end and start as the unit reports them. The histogram aborts a pass one cycle
+      // after the stop, so the pass may still report its end in that cycle.
+      if (pass_done && !stop_q) begin
         if (!ref_proc) begin
           errors++;
           $display("cycle %0d: pass_done with no column in processing", cycle);
@@ -353,14 +358,16 @@ module tb_ty_lhr_ingest;
         end
       end
 
-      // The beat of this cycle
+      // The beat of this cycle, lost in the start cycle because it sees the clear pass
       if (evt_valid) begin
-        ref_beat(evt_kind, evt_data, enable && !halted && !clearing);
-        if (evt_kind == EVT_COLUMN && enable && !halted && !clearing) last_column_at = cycle;
+        ref_beat(evt_kind, evt_data, enable && !halted && !clearing && !start);
+        if (evt_kind == EVT_COLUMN && enable && !halted && !clearing && !start) begin
+          last_column_at = cycle;
+        end
       end
-      if (start && clearing !== 1'b1) begin
+      if (start_q && clearing !== 1'b1) begin
         errors++;
-        $display("cycle %0d: clear pass not reported in the start cycle", cycle);
+        $display("cycle %0d: clear pass not reported in the cycle after the start", cycle);
       end
 
       // Start and stop take effect at the end of their cycle
@@ -377,11 +384,14 @@ module tb_ty_lhr_ingest;
     end
   end
 
-  // Drive the peak lanes' side: metadata ready and one word every four cycles, or random
+  // Drive the peak lanes' side: metadata ready and one word every four cycles, or random. The
+  // lanes hold no pass in the cycle after a stop and take no word.
   always @(negedge clk) begin
     meta_ready = $urandom_range(99) < meta_pct;
     for (int l = 0; l < LANES; l++) begin
-      if (ready_mode == 0) begin
+      if (stop_q) begin
+        word_ready[l] = 1'b0;
+      end else if (ready_mode == 0) begin
         if (took[l]) ready_wait[l] = WORD_BINS - 1;
         else if (ready_wait[l] > 0) ready_wait[l]--;
         word_ready[l] = ready_wait[l] == 0;
