@@ -41,7 +41,8 @@ module ty_lhr_range
   logic        [      META_CNT_W-1:0]                     meta_count;
 
   // Lane arbitration
-  logic        [           LANES-1:0]                     end_mark;
+  logic        [           LANES-1:0]                     held_r;
+  logic        [           LANES-1:0]                     end_mark_r;
   logic        [           LANES-1:0]                     eligible;
   logic                                                   all_end;
   logic        [          LANE_W-1:0]                     grant_lane;
@@ -114,7 +115,7 @@ module ty_lhr_range
   logic        [          WORD_W-1:0]                     column_word1;
   rec_t                                                   rec_nxt;
   logic                                                   out_ready;
-  logic                                                   out_valid;
+  logic                                                   point_r;
 
   ty_fifo #(
       .DATA_W($bits(col_meta_t)),
@@ -132,7 +133,8 @@ module ty_lhr_range
       .o_count(meta_count)
   );
 
-  assign o_meta_ready = meta_ready && i_rst_n;
+  // The ready may be high in reset, where the reset of the queue wins over a push
+  assign o_meta_ready = meta_ready;
 
   // Split the channel table
   always_comb begin
@@ -155,15 +157,23 @@ module ty_lhr_range
   // one buffer, which keeps its fan-out near a thousand registers at most.
   assign coord_advance = out_ready && !halted_r;
 
-  // Split the lane heads into returns and end marks
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      end_mark[lane] = i_ret[lane].end_mark;
+  // Note the lane heads that wait. A head offered and not taken is held into the next cycle, so
+  // the take is chosen from registers alone and the readies follow no input. A lane served in
+  // one cycle is known again one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      held_r <= '0;
+    end else begin
+      held_r <= i_ret_valid & ~o_ret_ready;
     end
   end
 
-  assign eligible = i_ret_valid & ~end_mark;
-  assign all_end  = &(i_ret_valid & end_mark);
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) end_mark_r[lane] <= i_ret[lane].end_mark;
+  end
+
+  assign eligible = held_r & ~end_mark_r;
+  assign all_end  = &(held_r & end_mark_r);
 
   // Pick the first lane with a return, counting from the lane whose turn it is
   always_comb begin
@@ -176,7 +186,7 @@ module ty_lhr_range
   // Take nothing of the next column until the previous column record has left the pipeline,
   // because the azimuth code and both records read the column's azimuth, totals and mask at the
   // queue head.
-  assign can_take   = front_advance && !i_halted && !halted_r && meta_valid && !closing_r;
+  assign can_take   = front_advance && !halted_r && meta_valid && !closing_r;
   assign take_point = can_take && (eligible != '0);
   assign take_end   = can_take && all_end;
 
@@ -184,7 +194,6 @@ module ty_lhr_range
     o_ret_ready = '0;
     if (take_point) o_ret_ready[grant_lane] = 1'b1;
     if (take_end) o_ret_ready = '1;
-    o_ret_ready = o_ret_ready & {LANES{i_rst_n}};
   end
 
   // Turn, column close and the column's point count
@@ -417,17 +426,20 @@ module ty_lhr_range
       .i_valid(point_valid && !halted_r),
       .o_ready(out_ready),
       .i_data (rec_nxt),
-      .o_valid(out_valid),
+      .o_valid(o_rec_valid),
       .i_ready(i_rec_ready),
       .o_data (o_rec)
   );
 
-  assign o_rec_valid = out_valid && i_rst_n;
+  // Register the point pulse, one cycle after the writer takes the record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) point_r <= 1'b0;
+    else point_r <= o_rec_valid && i_rec_ready && !o_rec.column;
+  end
 
-  // Counter pulse and busy
   always_comb begin
     o_cnt       = '0;
-    o_cnt.point = o_rec_valid && i_rec_ready && !o_rec.column;
+    o_cnt.point = point_r;
   end
 
   assign o_busy = meta_valid || closing_r || take_valid_r || diff_valid_r || div_valid || div_busy
@@ -446,12 +458,15 @@ module ty_lhr_range
     o_rec_valid && !i_rec_ready && !i_stop |=> o_rec_valid && $stable(
       o_rec
   ));
+  a_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ret_ready & ~held_r) == '0);
   a_end_marks_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ret_ready & i_ret_valid & end_mark) != '0 |-> (o_ret_ready & i_ret_valid & end_mark) == '1);
+    (o_ret_ready & i_ret_valid & end_mark_r) != '0 |->
+      (o_ret_ready & i_ret_valid & end_mark_r) == '1);
   a_one_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_ret_ready & i_ret_valid & ~end_mark
+      o_ret_ready & i_ret_valid & ~end_mark_r
   ));
   a_pop_with_meta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) meta_pop |-> meta_valid);
@@ -467,7 +482,7 @@ module ty_lhr_range
   a_meta_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_count <= META_CNT_W'(META_DEPTH));
   a_no_take_halted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halted || halted_r |-> o_ret_ready == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> o_ret_ready == '0);
   a_div_buf_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
     diff_valid_r && !front_advance && !i_stop |=> diff_valid_r && $stable(
@@ -484,6 +499,9 @@ module ty_lhr_range
       coord_in_nxt
   ));
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
+    a_held_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      held_r[lane] |-> i_ret_valid[lane] && i_ret[lane].end_mark == end_mark_r[lane]);
     a_ret_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
       i_ret_valid[lane] && !o_ret_ready[lane] && !i_stop |=> i_ret_valid[lane] && $stable(

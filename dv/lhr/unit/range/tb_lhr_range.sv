@@ -31,6 +31,10 @@ module tb_lhr_range;
   logic                  meta_valid = 1'b0;
   logic                  meta_ready;
   col_meta_t             meta_in;
+  logic                  reset_meta_valid = 1'b0;
+  col_meta_t             reset_meta;
+  logic                  dut_meta_valid;
+  col_meta_t             dut_meta;
   logic      [LANES-1:0] ret_valid = '0;
   logic      [LANES-1:0] ret_ready;
   ret_t      [LANES-1:0] ret_in;
@@ -42,15 +46,20 @@ module tb_lhr_range;
 
   always #1 i_clk = !i_clk;
 
+  // Offer random metadata in reset, where the ready may be high, unless the bench offers a
+  // column's metadata across the end of reset
+  assign dut_meta_valid = (rst_n || meta_in_reset) ? meta_valid : reset_meta_valid;
+  assign dut_meta       = (rst_n || meta_in_reset) ? meta_in : reset_meta;
+
   ty_lhr_range u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_cfg       (cfg),
       .i_stop      (stop),
       .i_halted    (halted),
-      .i_meta_valid(meta_valid),
+      .i_meta_valid(dut_meta_valid),
       .o_meta_ready(meta_ready),
-      .i_meta      (meta_in),
+      .i_meta      (dut_meta),
       .i_ret_valid (ret_valid),
       .o_ret_ready (ret_ready),
       .i_ret       (ret_in),
@@ -73,41 +82,44 @@ module tb_lhr_range;
   } exp_rec_t;
 
   // Knobs
-  int unsigned meta_pct = 100;
-  int unsigned lane_pct             [       LANES] = '{100, 100, 100, 100};
-  int unsigned rec_pct = 100;
-  int unsigned halt_pct = 0;
-  int unsigned shape = SHAPE_RANDOM;
-  bit          az_edges = 1'b0;
-  bit          check_rate = 1'b0;
-  bit          meta_in_reset = 1'b0;
+  int unsigned             meta_pct = 100;
+  int unsigned             lane_pct             [       LANES] = '{100, 100, 100, 100};
+  int unsigned             rec_pct = 100;
+  int unsigned             halt_pct = 0;
+  int unsigned             shape = SHAPE_RANDOM;
+  bit                      az_edges = 1'b0;
+  bit                      check_rate = 1'b0;
+  bit                      meta_in_reset = 1'b0;
 
   // Bench state
-  int unsigned errors = 0;
-  int unsigned cycle = 0;
-  int unsigned idle_cycles = 0;
-  int unsigned column_seq = 0;
-  int unsigned points_seen = 0;
-  int unsigned columns_seen = 0;
-  int unsigned point_pulses = 0;
-  int unsigned stop_cycle = 0;
-  bit          stop_seen = 1'b0;
-  bit          in_reset = 1'b0;
-  int unsigned halt_records = 0;
-  column_c     pending              [           $];
-  ret_t        lane_q               [       LANES]                         [$];
-  int unsigned lane_col_q           [       LANES]                         [$];
-  exp_rec_t    exp_lane             [       LANES]                         [$];
-  exp_rec_t    exp_col              [           $];
-  int unsigned skips                [       LANES];
-  int          first_take           [int unsigned];
-  int          last_take            [int unsigned];
-  int unsigned takes                [int unsigned];
-  int          end_take             [int unsigned];
-  int          record_cycle         [int unsigned];
-  bit          closing = 1'b0;
-  int unsigned rate_columns = 0;
-  longint      sin_ref              [SINE_ENTRIES];
+  int unsigned             errors = 0;
+  int unsigned             cycle = 0;
+  int unsigned             idle_cycles = 0;
+  int unsigned             column_seq = 0;
+  int unsigned             points_seen = 0;
+  int unsigned             columns_seen = 0;
+  int unsigned             point_pulses = 0;
+  int unsigned             stop_cycle = 0;
+  bit                      stop_seen = 1'b0;
+  bit                      in_reset = 1'b0;
+  int unsigned             halt_records = 0;
+  bit                      halted_q = 1'b0;
+  bit                      point_q = 1'b0;
+  logic        [LANES-1:0] held_q = '0;
+  column_c                 pending              [           $];
+  ret_t                    lane_q               [       LANES]                         [$];
+  int unsigned             lane_col_q           [       LANES]                         [$];
+  exp_rec_t                exp_lane             [       LANES]                         [$];
+  exp_rec_t                exp_col              [           $];
+  int unsigned             skips                [       LANES];
+  int                      first_take           [int unsigned];
+  int                      last_take            [int unsigned];
+  int unsigned             takes                [int unsigned];
+  int                      end_take             [int unsigned];
+  int                      record_cycle         [int unsigned];
+  bit                      closing = 1'b0;
+  int unsigned             rate_columns = 0;
+  longint                  sin_ref              [SINE_ENTRIES];
 
   function automatic bit chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -638,9 +650,12 @@ module tb_lhr_range;
   endtask
 
   // Round robin: an eligible lane is passed over at most three times in a row
-  task automatic check_takes(logic [LANES-1:0] taken, logic [LANES-1:0] marks);
+  // Round robin over the returns that have waited since the previous cycle, which the unit
+  // chooses from
+  task automatic check_takes(logic [LANES-1:0] taken, logic [LANES-1:0] marks,
+                             logic [LANES-1:0] held);
     logic [LANES-1:0] eligible;
-    eligible = ret_valid & ~marks;
+    eligible = held & ret_valid & ~marks;
     if ((taken & marks) != '0 && (taken & marks) != '1)
       fail($sformatf("end marks taken from lanes %b only", taken & marks));
     if ((taken & marks) != '0 && (ret_valid & marks) != '1)
@@ -667,18 +682,26 @@ module tb_lhr_range;
     logic [LANES-1:0] marks;
     logic [LANES-1:0] taken;
     logic [$bits(ret_t)-1:0] junk;
+    logic [$bits(col_meta_t)-1:0] reset_bits;
     junk = {$urandom, $urandom, $urandom};
     cycle <= cycle + 1;
 
     if (!rst_n) begin
-      // Nothing is accepted while the unit is in reset
-      if (cycle > 1) begin
-        if (meta_ready) fail("metadata ready in reset");
+      // No return is taken and no record offered from the first reset edge on. The metadata
+      // ready may be high, and the metadata offered is checked to leave nothing behind.
+      if (cycle > 1 && in_reset) begin
         if (ret_ready != '0) fail("return ready in reset");
         if (rec_valid) fail("record valid in reset");
       end
+      if (cycle > 1 && !in_reset && cnt.point) point_pulses++;
       if (!in_reset) clear_all();
       in_reset <= 1'b1;
+      halted_q <= 1'b0;
+      point_q <= 1'b0;
+      held_q <= '0;
+      reset_meta_valid <= chance(50);
+      for (int k = 0; k < $bits(col_meta_t); k++) reset_bits[k] = 1'($urandom);
+      reset_meta <= col_meta_t'(reset_bits);
       ret_valid <= '0;
       rec_ready <= 1'b0;
       halted <= 1'b0;
@@ -689,11 +712,13 @@ module tb_lhr_range;
       end
     end else begin
       in_reset <= 1'b0;
+      if (in_reset && busy) fail("metadata offered in reset left the unit busy");
 
-      // Handshakes of this cycle
+      // Handshakes of this cycle. The halt reaches the readies through a register.
       for (int lane = 0; lane < LANES; lane++) marks[lane] = ret_in[lane].end_mark;
       taken = ret_valid & ret_ready;
-      if (halted && ret_ready != '0) fail("return taken while halted");
+      if (halted_q && ret_ready != '0) fail("return taken while the registered halt is high");
+      halted_q <= halted;
 
       // A halt lets out at most the two buffered records and the one that moves in its first cycle
       if (!halted) halt_records <= 0;
@@ -701,8 +726,12 @@ module tb_lhr_range;
         halt_records <= halt_records + 1;
         if (halt_records >= 3) fail("records keep leaving while halted");
       end
-      check_takes(taken, marks);
-      if (cnt.point !== (rec_valid && rec_ready && !rec.column)) fail("point pulse mismatch");
+      check_takes(taken, marks, held_q);
+      held_q <= stop ? '0 : ret_valid & ~taken;
+
+      // The point pulse follows the writer's handshake by one cycle
+      if (cnt.point !== point_q) fail("point pulse mismatch");
+      point_q <= rec_valid && rec_ready && !rec.column;
       if ({cnt.evt_taken, cnt.evt_gated, cnt.evt_lost, cnt.shot, cnt.column, cnt.dropped,
            cnt.sat_channels, cnt.ring_wait} != '0)
         fail("counter pulse of another unit");
@@ -740,9 +769,10 @@ module tb_lhr_range;
         end
       end
 
-      // One return a cycle while a lane offers one, except while a column record is on its way
-      if (taken == '0 && check_rate && (ret_valid & ~marks) != '0 && !closing) begin
-        fail("no return taken while a lane offers one");
+      // One return a cycle while a lane has offered one since the previous cycle, except while a
+      // column record is on its way
+      if (taken == '0 && check_rate && (held_q & ret_valid & ~marks) != '0 && !closing) begin
+        fail("no return taken while a lane has offered one since the previous cycle");
       end
       if (meta_valid && meta_ready) begin
         if (pending.size() == 0) fail("metadata taken with no column pending");
@@ -834,7 +864,8 @@ module tb_lhr_range;
     rst_n = 1'b1;
   endtask
 
-  // Check the rate: within a column one return a cycle from first to last
+  // Check the rate: within a column at most two cycles a return from first to last, which a
+  // lane served alone needs because its next return is known one cycle after the take
   task automatic check_column_rates(int unsigned first, int unsigned last);
     int latency;
     int gap;
@@ -852,7 +883,7 @@ module tb_lhr_range;
       fail($sformatf("column record later than %0d cycles", RECORD_LATENCY_MAX));
     for (int unsigned column = first; column < last; column++) begin
       if (!takes.exists(column)) continue;
-      if (last_take[column] - first_take[column] + 1 != takes[column])
+      if (last_take[column] - first_take[column] + 1 > 2 * takes[column] - 1)
         fail($sformatf(
              "column %0d took %0d returns over %0d cycles",
              column,
