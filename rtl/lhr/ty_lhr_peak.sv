@@ -87,8 +87,9 @@ module ty_lhr_peak
 
   assign advance = !halted_r && !stall;
 
-  // Take a pass's totals only while the lane holds no pass
-  assign o_meta_ready = i_rst_n && !pass_active_r && !halted_r && !thr_busy;
+  // Take a pass's totals only while the lane holds no pass. The ready comes from registers alone
+  // and may be high in reset, where the reset of the pass state wins over a handshake.
+  assign o_meta_ready = !pass_active_r && !halted_r && !thr_busy;
   assign meta_take = i_meta_valid && o_meta_ready;
 
   // Take a word when the held one gives its last bin, once its channel's threshold is ready
@@ -194,9 +195,14 @@ module ty_lhr_peak
   assign o_busy = pass_active_r || keep_busy;
 
 `ifndef SYNTHESIS
+  // The histogram aborts its pass one cycle after the stop, so its last word may be offered
+  // in the cycle after the stop, to a lane that holds no pass and takes nothing.
   a_word_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    i_word_valid |-> pass_active_r && !words_taken);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) i_word_valid && !$past(
+      i_stop
+  ) |-> pass_active_r && !words_taken);
+  a_no_word_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_stop) |-> !o_word_ready);
   a_threshold_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
     cand_valid |-> thr_valid[cand.channel]);
@@ -205,7 +211,7 @@ module ty_lhr_peak
     pass_done |-> words_taken && !word_full_r && !flushing);
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-    i_word_valid && !o_word_ready |=> i_word_valid && $stable(
+    i_word_valid && !o_word_ready && pass_active_r |=> i_word_valid && $stable(
       i_word
   ));
 `endif

@@ -617,8 +617,15 @@ module tb_ty_lhr_peak;
     step(1);
     @(negedge i_clk);
     checks++;
-    if (busy || ret_valid || meta_ready || word_ready) fail("lane not quiet in reset");
+    if (busy || ret_valid || word_ready) fail("lane not quiet in reset");
+
+    // Offer totals in reset, where the ready may be high, and check that they leave nothing
+    for (int channel = 0; channel < LANE_CHANNELS; channel++) total[channel] = TOTAL_W'($urandom);
+    meta_valid = 1'b1;
     step(1);
+    meta_valid = 1'b0;
+    checks++;
+    if (busy || ret_valid || word_ready) fail("totals offered in reset left the lane busy");
     scene_hist(1);
     i_rst_n = 1'b1;
     run_pass("first cycle after reset", 1'b1);
@@ -671,6 +678,6 @@ module tb_ty_lhr_peak;
   a_reset_quiet :
   assert property (@(posedge i_clk) disable iff (cycle < 2) !i_rst_n && $past(
       !i_rst_n
-  ) |-> !ret_valid && !word_ready && !meta_ready && !busy);
+  ) |-> !ret_valid && !word_ready && !busy);
 
 endmodule
