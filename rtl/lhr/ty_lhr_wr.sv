@@ -139,9 +139,10 @@ module ty_lhr_wr
   logic   [              1:0] error_resp_r;
   logic                       ring_wait_r;
 
-  // Buffer the records; the column flags sit beside the data by slot
+  // Buffer the records; the column flags sit beside the data by slot. The ready may be high in
+  // reset, where the reset of the buffer and its counts wins over the push.
   assign buf_push = i_rec_valid && o_rec_ready;
-  assign o_rec_ready = buf_ready && !drop_r && i_rst_n;
+  assign o_rec_ready = buf_ready && !drop_r;
 
   // Drop the records that no burst holds once the issued ones have left
   assign buf_flush = drop_r && (unsent_r == '0);
