@@ -424,37 +424,36 @@ channels, both gate edges, reserved beats, runs of short columns that drop,
 halt, stop mid-column and mid-pass, and reset mid-column with a beat in the
 first cycle after it. Neither testbench reaches the saturation of a 20-bit
 total, of a shot or drop count, or the wrap of the column number.
+``tb_ty_lhr_hist`` starts a pass as soon as a buffer has drained, so it adds
+ingest's two cycles from the drain report to the pass start to every column
+it measures. It does not score a word offered in the cycle of an abort.
 
 Timing
 ~~~~~~
 
 Both units were synthesized alone at the slow corner with ``make synth
-UNIT=ty_lhr_hist SYNTH_F=rtl/lhr/ty_lhr_hist.f`` and with
-``UNIT=ty_lhr_ingest``. The figures below were recorded at commit 3d1cd18
-(``ty_lhr_hist``) and f4b6cac (``ty_lhr_ingest``), with an input and output
-delay of 900 ps on every port and before the RAM wrappers held their read
-data. The port budgets are now 1,302 ps (Synthesis and layout,
-Constraints).
+UNIT=ty_lhr_hist`` and ``make synth UNIT=ty_lhr_ingest``, with the port
+budgets of 1,302 ps (Synthesis and layout, Constraints). The figures below
+were recorded at commit cc8032b. Neither unit has a combinational path from
+an input to an output.
 
 .. list-table:: Slow corner, 2,604 ps period
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 20 14 16 50
 
    * - Unit
      - Worst slack
+     - Layout estimate
      - Worst path
    * - ``ty_lhr_hist``
-     - 684 ps
-     - ``pass_abort`` to ``word_valid``, port to port. The worst internal
-       path (769 ps) ran from the forward select to the RAM write data
+     - 435.2 ps
+     - 506.9 ps
+     - The forward select (``c_fwd2_r``) to the RAM write data
    * - ``ty_lhr_ingest``
-     - 162 ps
-     - ``GATE_START`` through the gate, the taken flag and a channel total
-
-The figures above came from builds that still had combinational paths from
-inputs to outputs (``pass_abort`` to ``word_valid`` in the histogram, the
-metadata offer and pass start in ingest). Neither unit has one now. The port
-budgets leave no time for such a path (Synthesis and layout, Constraints).
+     - 335.5 ps
+     - 251.5 ps
+     - ``accum_idle`` through the saturation count to the counter
+       increments
 
 Peak detection
 --------------
