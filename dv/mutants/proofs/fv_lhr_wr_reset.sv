@@ -20,7 +20,6 @@ module fv_lhr_wr_reset
     input logic [             1:0] i_m_axi_bresp
 );
 
-  logic                  out_valid;
   logic                  out_ready;
   logic                  rec_valid;
   logic                  rec_ready;
@@ -49,12 +48,10 @@ module fv_lhr_wr_reset
       .i_valid(i_src_valid),
       .o_ready(out_ready),
       .i_data (i_src_rec),
-      .o_valid(out_valid),
+      .o_valid(rec_valid),
       .i_ready(rec_ready),
       .o_data (rec)
   );
-
-  assign rec_valid = out_valid && i_rst_n;
 
   ty_lhr_wr u_wr (
       .i_clk          (i_clk),
