@@ -270,6 +270,8 @@ or stop is lost, because it sees the clear pass or ``ENABLE`` cleared.
 histogram's clear pass ends, and ``o_busy`` is ``o_clearing`` or any buffer
 FULL or PROC. The registers add their own start pulse to ``STATUS.CLEARING``
 and ``STATUS.BUSY``, so both read 1 from the start cycle on as before.
+The reset sets ``o_clearing``, because a clear pass follows every reset, so
+both bits also read 1 from the first cycle after reset.
 ``GATE_START``, ``BIN_SHIFT`` and the channel enable mask are copied into
 registers every cycle. The copies are exact, because the configuration is
 static while ``ENABLE`` is set and a beat is lost until the start.
