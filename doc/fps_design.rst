@@ -48,8 +48,12 @@ their fields from it directly.
    * - Signal
      - Meaning
    * - ``start``, ``abort``
-     - One cycle each, from ``ty_fps_regs`` in the cycle of the CTRL write.
-       ``start`` only while not busy
+     - One cycle each, from a flop of ``ty_fps_regs`` in the cycle after the
+       CTRL write. ``start`` only while not busy
+   * - ``job_end``
+     - One cycle, from a flop of ``ty_fps_ctl`` in the first cycle in which
+       ``busy`` is 0, with the error code, the abort flag and the results
+       held in flops beside it
    * - ``rd_start``
      - One cycle. The reader fetches ``job.count`` points from
        ``job.in_addr`` and delivers them as pairs, the last pair flagged
@@ -312,35 +316,64 @@ more.
 Control, reader and writer
 --------------------------
 
-``ty_fps_regs`` decodes the register port behind ``ty_axil_slave`` and
-raises ``start`` and ``abort`` in the cycle of the CTRL write, so
-``ty_fps_ctl`` sets BUSY at the edge at which the write takes effect. The
-counter events are registered once, and a counter reads as its flops plus
-the registered events, so a read in the first cycle after BUSY falls sees
-the whole job. ``o_irq`` is registered from ``IRQ_STATUS`` and
-``IRQ_ENABLE``.
+Every output of these four units that another unit takes comes from flops,
+so no path runs from an input of one of them to an output in the same cycle.
+The AXI valid and ready outputs and ``o_irq`` are the exception, because the
+interface specification holds them low while ``i_rst_n`` is low.
 
-``ty_fps_ctl`` checks the job in the cycle after START, which reads phase 0.
-A job that fails a check ends in that cycle, so BUSY is 1 for one cycle. The
-other phases follow the interface specification. Each unit's done pulse is
-held in a flop until the phase moves on, which costs one cycle a phase. A
+``ty_fps_regs`` decodes the register port behind ``ty_axil_slave`` and
+registers ``start`` and ``abort``, so they reach ``ty_fps_ctl`` in the cycle
+after the CTRL write. In that cycle the registers count themselves busy, so
+BUSY is 1 from the cycle in which the START write takes effect. The outcome
+of a job arrives with ``job_end`` in the cycle in which ``busy`` has fallen.
+The registers store it at the end of that cycle and pass it straight to a
+read in that cycle, and the interrupt flop takes it from the same inputs, so
+STATUS, the result registers and ``IRQ_STATUS`` change in the cycle in which
+BUSY falls and ``o_irq`` rises one cycle later. The bits that the outcome
+sets count as set at the edge before that cycle: a write of 1 in that cycle
+clears them, and one in the cycle before leaves them set. The counter events
+are registered once, and a counter reads as its flops plus the registered
+events, so a read in the first cycle after BUSY falls sees the whole job.
+
+``ty_fps_ctl`` checks the job in the cycle of ``start`` and moves from idle
+straight to ``CLEAR`` or ``READ``, so the first phase begins two cycles
+after the START write. A job that fails a check ends in that cycle and never
+sets ``busy``, so BUSY is 1 for the one cycle of the registers' own flag.
+The other phases follow the interface specification. Each unit's done pulse
+is held in a flop until the phase moves on, which costs one cycle a phase. A
 phase that waits for an idle unit ignores it in the phase's first cycle,
 because a unit reports idle in the cycle of its start pulse. The drain holds
 ``stop`` for at least one cycle, and ends when the reader, the writer, the
 accumulation unit and the lanes are all idle and no error arrives in that
-cycle. C, T and s_0 are registered on every cycle from sources that settle
-at least two cycles before the sampling phase.
+cycle. C, T, s_0, the results and ``capture_index`` are registered on every
+cycle, T one cycle after the comparison of M with C. Their sources settle by
+the end of the voxel pass, and the finish pass lies between that and their
+first use. The job check is registered on every cycle too, and is read with
+``start``, because the CTRL write follows the last job register write by at
+least two cycles.
+
+``abort`` reaches the phases one cycle after the ABORT write, so ``stop`` is
+high from the second cycle after the cycle in which the write is taken. Two
+cases keep the outcome that the interface specification gives to the write
+itself. An ``abort`` that arrives in the cycle in which the job would end as
+done takes the job to the drain instead, and one that arrives in the first
+cycle of a drain started by an error sets ``ABORTED`` as well. An ``abort``
+that arrives in a later drain cycle, or once ``busy`` has fallen, does
+nothing.
 
 ``ty_fps_rd`` issues a burst only when the landing buffer has a credit for
 each of its beats, so R never waits. The 128 credits cover eight bursts of
 16 beats, or 64 cycles of memory latency at one beat a cycle. A beat is
 registered, stripped to its one or two points and written to the landing
-buffer. The pair index and the last flag come from a count of delivered
-beats. On a stop or a non-OKAY beat the reader zeroes the beats left to
-request, keeps its head pair valid for one more cycle (the consumer takes it
-with ready high), and then flushes the buffer and discards every beat until
-the outstanding bursts have returned. A non-OKAY beat also blocks a request
-in its own cycle.
+buffer, whose head moves into a ``ty_skid`` slice that hands out the pair,
+so the consumer's ready stays off the buffer. A credit returns when the
+consumer takes the pair. The pair index and the last flag come from a count
+of beats moved into the slice. On a stop or a non-OKAY beat the reader
+zeroes the beats left to request, keeps its pair valid for one more cycle
+(the consumer takes it with ready high), and then flushes the buffer and the
+slice and discards every beat until the outstanding bursts have returned. A
+non-OKAY beat also blocks a request in its own cycle. ``o_beat`` is the
+registered R handshake, one cycle after the beat.
 
 ``ty_fps_wr`` buffers up to 32 records and counts those not yet given to a
 burst. It issues a burst of 16 records, fewer at a 4 KiB boundary, or what
@@ -350,7 +383,12 @@ the voxel and sample arrays. The array address advances in the cycle after
 the issue, from the registered burst length. W beats start only after their
 burst's AW has been taken. On a stop or a non-OKAY response the writer drops
 the records that no burst holds, sends the W beats of every issued burst and
-collects their responses.
+collects their responses. The record readies come from flops, so a stop
+opens them in its second cycle. The producers offer nothing in the cycle of
+a stop, and a record that the writer takes in that cycle is dropped. The
+readies can be high in reset, and a record taken there is lost with the
+buffer, whose count is reset first. ``o_beat`` is the registered W
+handshake.
 
 Changes since the design review
 -------------------------------
