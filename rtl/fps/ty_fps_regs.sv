@@ -120,18 +120,25 @@ module ty_fps_regs
   // Job, status and results
   job_t                                     job_r;
   job_t                                     job_nxt;
+  logic                                     busy;
   logic                                     start;
   logic                                     start_r;
   logic                                     abort;
+  logic                                     abort_r;
   logic                                     job_done;
   err_e                                     error_r;
   logic                                     aborted_r;
   result_t                                  result_r;
+  err_e                                     error_now;
+  logic                                     aborted_now;
+  result_t                                  result_now;
   logic    [      IRQ_W-1:0]                irq_status_r;
   logic    [      IRQ_W-1:0]                irq_status_nxt;
+  logic    [      IRQ_W-1:0]                irq_status_now;
   logic    [      IRQ_W-1:0]                irq_enable_r;
   logic    [      IRQ_W-1:0]                irq_enable_nxt;
   logic    [      IRQ_W-1:0]                irq_set;
+  logic    [      IRQ_W-1:0]                irq_clear;
   logic                                     irq_r;
 
   // Counters
@@ -224,24 +231,27 @@ module ty_fps_regs
     end
   end
 
+  // Count the cycle of start_r as busy, because control raises its own busy a cycle later
+  assign busy = i_busy || start_r;
+
   // Decode the write: job registers and START are refused while busy
   assign write_mapped = reg_hit(write_addr);
   assign write_job = job_hit(write_addr);
   assign write_ctrl = (write_addr == ADDR_CTRL) && write_strb[0];
   assign write_start = write_ctrl && write_data[CTRL_START];
-  assign write_refused = !write_mapped || ((write_job || write_start) && i_busy);
+  assign write_refused = !write_mapped || ((write_job || write_start) && busy);
   assign write_ok = write_now && !write_refused;
 
   // A job register write is refused only while busy, so the job enables skip the full address
   // decode of write_ok, which would lie on the port's input path
-  assign write_job_ok = write_now && !i_busy;
+  assign write_job_ok = write_now && !busy;
   assign write_resp = write_refused ? LITE_SLVERR : LITE_OKAY;
 
-  // START and ABORT pulses in the cycle of the write. CTRL is always mapped, so the pulses skip
-  // the full address decode of write_ok, which would lie on the port's input path to every unit.
-  assign start = write_now && write_start && !i_busy;
+  // START and ABORT of the write. CTRL is always mapped, so they skip the full address decode of
+  // write_ok. Both go to control from flops, one cycle after the write.
+  assign start = write_now && write_start && !busy;
   assign abort = write_now && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
-                 i_busy;
+                 busy;
 
   // Job registers
   assign mode_word = merge(
@@ -290,19 +300,22 @@ module ty_fps_regs
     end
   end
 
-  // Outcome of the last job, taken when BUSY falls and cleared by START
-  assign job_done = i_job_end && (i_job_error == ERR_NONE) && !i_job_aborted;
-
-  // START clears the outcome and the counters at the end of the next cycle, to keep the register
-  // port's write decode off their wide enables. Nothing reads them in that cycle, because the
-  // port owes the B response of START, and a bad job that ends in it still has its outcome taken.
+  // Register the pulses to control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_r <= 1'b0;
+      abort_r <= 1'b0;
     end else begin
       start_r <= start;
+      abort_r <= abort;
     end
   end
+
+  // Outcome of the last job, cleared by START. START clears it and the counters through start_r,
+  // which also keeps the register port's write decode off their wide enables. Control reports
+  // the end in the cycle in which BUSY has fallen, so a read in that cycle takes the outcome
+  // from the inputs.
+  assign job_done = i_job_end && (i_job_error == ERR_NONE) && !i_job_aborted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,7 +326,6 @@ module ty_fps_regs
       error_r   <= i_job_error;
       aborted_r <= i_job_aborted;
       if (job_done) result_r <= i_result;
-      else if (start_r) result_r <= '0;
     end else if (start_r) begin
       error_r   <= ERR_NONE;
       aborted_r <= 1'b0;
@@ -321,20 +333,29 @@ module ty_fps_regs
     end
   end
 
-  // Interrupt status, a hardware set wins over a clear
+  assign error_now          = i_job_end ? i_job_error : error_r;
+  assign aborted_now        = i_job_end ? i_job_aborted : aborted_r;
+  assign result_now         = job_done ? i_result : result_r;
+
+  // Interrupt status. The outcome's bits count as set at the edge before it arrives, so they go
+  // in ahead of a clear in the same cycle, and a clear one cycle earlier does not touch them.
   assign irq_set[IRQ_DONE]  = job_done;
   assign irq_set[IRQ_ERROR] = i_job_end && (i_job_error != ERR_NONE);
+  assign irq_status_now     = irq_status_r | irq_set;
 
   always_comb begin
-    irq_status_nxt = irq_status_r;
-    irq_enable_nxt = irq_enable_r;
+    irq_clear = '0;
     if (write_now && write_strb[0] && (write_addr == ADDR_IRQ_STATUS)) begin
-      irq_status_nxt = irq_status_r & ~write_data[IRQ_W-1:0];
+      irq_clear = write_data[IRQ_W-1:0];
     end
+  end
+
+  always_comb begin
+    irq_status_nxt = irq_status_now & ~irq_clear;
+    irq_enable_nxt = irq_enable_r;
     if (write_now && write_strb[0] && (write_addr == ADDR_IRQ_ENABLE)) begin
       irq_enable_nxt = write_data[IRQ_W-1:0];
     end
-    irq_status_nxt = irq_status_nxt | irq_set;
   end
 
   always_ff @(posedge i_clk) begin
@@ -345,7 +366,7 @@ module ty_fps_regs
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
-      irq_r        <= |(irq_status_r & irq_enable_r);
+      irq_r        <= |(irq_status_now & irq_enable_r);
     end
   end
 
@@ -416,12 +437,12 @@ module ty_fps_regs
       read_hits[READ_SEL_W'(ADDR_COUNTERS)+READ_SEL_W'(counter)]  = 1'b1;
     end
     read_words[READ_SEL_W'(ADDR_ID)] = BLOCK_ID;
-    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_BUSY] = i_busy;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_BUSY] = busy;
     read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_CLEARING] = i_clearing;
-    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ABORTED] = aborted_r;
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ABORTED] = aborted_now;
     read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_PHASE_LSB+:3] = i_phase;
-    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ERROR_LSB+:4] = error_r;
-    read_words[READ_SEL_W'(ADDR_IRQ_STATUS)] = WORD_W'(irq_status_r);
+    read_words[READ_SEL_W'(ADDR_STATUS)][STATUS_ERROR_LSB+:4] = error_now;
+    read_words[READ_SEL_W'(ADDR_IRQ_STATUS)] = WORD_W'(irq_status_now);
     read_words[READ_SEL_W'(ADDR_IRQ_ENABLE)] = WORD_W'(irq_enable_r);
     read_words[READ_SEL_W'(ADDR_MODE)] = mode_read(
         job_r.mode, job_r.mean, job_r.edge_exp, job_r.stride
@@ -435,9 +456,9 @@ module ty_fps_regs
     read_words[READ_SEL_W'(ADDR_VOX_ADDR_HI)] = WORD_W'(job_r.vox_addr[AXI_ADDR_W-1:32]);
     read_words[READ_SEL_W'(ADDR_SMP_ADDR_LO)] = job_r.smp_addr[31:0];
     read_words[READ_SEL_W'(ADDR_SMP_ADDR_HI)] = WORD_W'(job_r.smp_addr[AXI_ADDR_W-1:32]);
-    read_words[READ_SEL_W'(ADDR_RES_VOXELS)] = WORD_W'(result_r.voxels);
-    read_words[READ_SEL_W'(ADDR_RES_SAMPLES)] = WORD_W'(result_r.samples);
-    read_words[READ_SEL_W'(ADDR_RES_FLAGS)][FLAG_SHORT] = result_r.short_flag;
+    read_words[READ_SEL_W'(ADDR_RES_VOXELS)] = WORD_W'(result_now.voxels);
+    read_words[READ_SEL_W'(ADDR_RES_SAMPLES)] = WORD_W'(result_now.samples);
+    read_words[READ_SEL_W'(ADDR_RES_FLAGS)][FLAG_SHORT] = result_now.short_flag;
     read_hits[READ_SEL_W'(ADDR_ID)] = 1'b1;
     read_hits[READ_SEL_W'(ADDR_CTRL)] = 1'b1;
     read_hits[READ_SEL_W'(ADDR_STATUS)] = 1'b1;
@@ -467,21 +488,21 @@ module ty_fps_regs
 
   // Control outputs
   assign o_job = job_r;
-  assign o_start = start;
-  assign o_abort = abort;
+  assign o_start = start_r;
+  assign o_abort = abort_r;
 
 `ifndef SYNTHESIS
   a_job_static :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy |=> $stable(job_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |=> $stable(job_r));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !i_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !busy);
   a_start_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start == (write_ok && write_start));
   a_abort_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       abort == (write_ok && write_ctrl && write_data[CTRL_ABORT] && !write_data[CTRL_START] &&
-                i_busy));
+                busy));
   a_start_then_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> !read_req);
   a_start_no_events :
@@ -495,13 +516,21 @@ module ty_fps_regs
   a_read_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_mapped == reg_hit(read_addr));
   a_abort_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> i_busy && !start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> busy && !start);
   a_start_sets_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> i_busy);
-  a_end_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_end |-> i_busy && !start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> busy);
+  a_start_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |=> i_busy || i_job_end);
+  a_end_after_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_end |-> !i_busy && !start_r && $past(
+      busy
+  ));
   a_irq_done_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_done |=> irq_status_r[IRQ_DONE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_done |-> irq_status_now[IRQ_DONE]);
+  a_irq_done_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_done && !irq_clear[IRQ_DONE] |=> irq_status_r[IRQ_DONE]);
   a_phase_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_busy |-> i_phase == PHASE_IDLE);
 `endif
