@@ -167,12 +167,19 @@ module fv_fps_rd_props
   assign pair_last   = (taken_r + 1'b1 == total);
   assign pair_second = !stride16_r && !(pair_last && count_r[0]);
 
+  // Reset in the cycle before. The start value holds in the simulator's random start too.
+  logic reset_before_r = 1'b0;
+
+  always_ff @(posedge i_clk) reset_before_r <= !i_rst_n;
+
   // Properties in the prover's form
 
-  // Nothing is offered or taken in reset, and R is always taken out of it
+  // No AR is offered and no R taken in reset, and R is always taken out of it. The pair valid
+  // is a flop, low from the first edge in reset and idle after it.
   p_reset_quiet :
-  assert property (@(posedge i_clk) i_rst_n ||
-                   !(o_m_axi_arvalid || o_m_axi_rready || o_pair_valid));
+  assert property (@(posedge i_clk) i_rst_n || !(o_m_axi_arvalid || o_m_axi_rready));
+  p_reset_clean :
+  assert property (@(posedge i_clk) !reset_before_r || (!o_pair_valid && o_idle));
   p_rready :
   assert property (@(posedge i_clk) !i_rst_n || o_m_axi_rready);
 
@@ -250,8 +257,9 @@ module fv_fps_rd_props
 
   // The same properties as concurrent assertions
   s_reset_quiet :
-  assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_m_axi_arvalid || o_m_axi_rready || o_pair_valid));
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_m_axi_arvalid || o_m_axi_rready));
+  s_reset_clean :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pair_valid && o_idle);
   s_rready :
   assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_rready);
   s_ar_form :

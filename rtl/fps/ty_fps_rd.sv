@@ -84,6 +84,7 @@ module ty_fps_rd
   land_t                  r_data_r;
   logic                   r_error;
   logic                   land_push;
+  logic                   beat_r;
 
   // Landing buffer and delivery
   logic                   land_ready;
@@ -92,6 +93,9 @@ module ty_fps_rd
   land_t                  land_head;
   logic  [LAND_CNT_W-1:0] land_count;
   logic                   land_flush;
+  pair_t                  pair_next;
+  logic                   pair_room;
+  logic                   pair_take;
   logic  [    BEAT_W-1:0] out_beat_r;
   logic  [    BEAT_W-1:0] last_beat_r;
   logic                   stride16_r;
@@ -123,8 +127,9 @@ module ty_fps_rd
 
   // The beat's response reaches only the AR valid, the burst count and remaining_r, to keep the
   // R port off the wide enables. Pointers and credits may then move for a burst that is not
-  // issued, which is harmless, because the beat clears remaining_r and START reloads them.
-  assign credit_kept = credit_r + LAND_CNT_W'(land_pop);
+  // issued, which is harmless, because the beat clears remaining_r and START reloads them. A
+  // credit comes back when the consumer takes the pair, not when the beat leaves the buffer.
+  assign credit_kept = credit_r + LAND_CNT_W'(pair_take);
   assign credit_issued = credit_kept - LAND_CNT_W'(burst_n);
 
   assign ar_fire = o_m_axi_arvalid && i_m_axi_arready;
@@ -231,7 +236,7 @@ module ty_fps_rd
       .o_count(land_count)
   );
 
-  // Deliver one pair a beat, counting input points
+  // Count the beats moved into the pair slice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_beat_r  <= '0;
@@ -249,25 +254,51 @@ module ty_fps_rd
   end
 
   assign out_last = (out_beat_r == last_beat_r);
-  // The head stays valid through the first cycle of a stop or drop, when the consumer takes it
-  // with ready high, and the flush empties the buffer at its end
-  assign o_pair_valid = land_valid && i_rst_n;
-  assign land_pop = o_pair_valid && i_pair_ready;
 
+  // Form the pair of the buffer's head
   always_comb begin
-    o_pair.point[0] = land_head.first;
-    o_pair.point[1] = land_head.second;
-    o_pair.valid[0] = 1'b1;
-    o_pair.valid[1] = !stride16_r && !(out_last && odd_r);
-    o_pair.index    = stride16_r ? out_beat_r : {out_beat_r[BEAT_W-2:0], 1'b0};
-    o_pair.last     = out_last;
+    pair_next.point[0] = land_head.first;
+    pair_next.point[1] = land_head.second;
+    pair_next.valid[0] = 1'b1;
+    pair_next.valid[1] = !stride16_r && !(out_last && odd_r);
+    pair_next.index    = stride16_r ? out_beat_r : {out_beat_r[BEAT_W-2:0], 1'b0};
+    pair_next.last     = out_last;
   end
 
+  // Hand the pair out through a slice, so the valid is a flop and not the buffer's valid, which
+  // the buffer gates with the reset, and the consumer's ready stays off the buffer. The pair
+  // stays valid through the first cycle of a stop or drop, when the consumer takes it with ready
+  // high, and the flush empties the slice at its end.
+  assign land_pop  = land_valid && pair_room;
+  assign pair_take = o_pair_valid && i_pair_ready;
+
+  ty_skid #(
+      .DATA_W($bits(pair_t))
+  ) u_pair (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(land_flush),
+      .i_valid(land_valid),
+      .o_ready(pair_room),
+      .i_data (pair_next),
+      .o_valid(o_pair_valid),
+      .i_ready(i_pair_ready),
+      .o_data (o_pair)
+  );
+
   // Status
-  assign o_idle  = !ar_valid_r && (outstanding_r == '0) && !r_valid_r && !land_valid &&
-                   (land_count == '0) && ((remaining_r == '0) || drop_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= 1'b0;
+    end else begin
+      beat_r <= r_fire;
+    end
+  end
+
+  assign o_idle  = !ar_valid_r && (outstanding_r == '0) && !r_valid_r && (land_count == '0) &&
+                   !o_pair_valid && pair_room && ((remaining_r == '0) || drop_r);
   assign o_error = r_error;
-  assign o_beat = r_fire;
+  assign o_beat = beat_r;
 
 `ifndef SYNTHESIS
   // Beats of the burst at the head of the outstanding ones
@@ -301,7 +332,8 @@ module ty_fps_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) land_push |-> land_ready);
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !drop_r |-> 32'(credit_r) + 32'(land_count) <= LAND_BEATS);
+      !drop_r |-> 32'(credit_r) + 32'(land_count) + 32'(o_pair_valid) + 32'(!pair_room) <=
+                  LAND_BEATS);
   a_rlast_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_fire |-> 32'(r_beats_r) < AXI_MAX_BEATS);
@@ -314,6 +346,10 @@ module ty_fps_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
   a_rready_out_of_reset :
   assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_rready);
+  a_pair_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_flush |=> !o_pair_valid);
+  a_beat_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |=> o_beat);
 `endif
 
 endmodule
