@@ -181,13 +181,21 @@ module fv_fps_wr_props
     end
   end
 
+  // Reset in the cycle before. The start value holds in the simulator's random start too.
+  logic reset_before_r = 1'b0;
+
+  always_ff @(posedge i_clk) reset_before_r <= !i_rst_n;
+
   // Properties in the prover's form
 
-  // Nothing is offered or taken in reset, and B is always taken out of it
+  // Nothing is offered or taken on AXI in reset, and B is always taken out of it. The record
+  // readies come from flops and may be high in reset, but a record taken there leaves the
+  // writer idle after the reset.
   p_reset_quiet :
   assert property (@(posedge i_clk) i_rst_n ||
-                   !(o_m_axi_awvalid || o_m_axi_wvalid || o_m_axi_bready || o_vrec_ready ||
-                     o_srec_ready));
+                   !(o_m_axi_awvalid || o_m_axi_wvalid || o_m_axi_bready));
+  p_reset_clean :
+  assert property (@(posedge i_clk) !reset_before_r || o_idle);
   p_bready :
   assert property (@(posedge i_clk) !i_rst_n || o_m_axi_bready);
 
@@ -297,8 +305,9 @@ module fv_fps_wr_props
   // The same properties as concurrent assertions
   s_reset_quiet :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_m_axi_awvalid || o_m_axi_wvalid || o_m_axi_bready || o_vrec_ready ||
-                   o_srec_ready));
+    !i_rst_n |-> !(o_m_axi_awvalid || o_m_axi_wvalid || o_m_axi_bready));
+  s_reset_clean :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_idle);
   s_bready :
   assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_bready);
   s_aw_form :

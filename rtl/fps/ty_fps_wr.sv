@@ -117,6 +117,8 @@ module ty_fps_wr
   beat_t                     beat;
   beat_t                     w_out;
   logic                      w_out_valid;
+  logic                      w_fire;
+  logic                      w_beat_r;
 
   // Responses
   logic                      b_valid_r;
@@ -133,8 +135,10 @@ module ty_fps_wr
   assign accept = buf_ready && !last_waiting_r;
   assign buf_push = in_valid && accept && !dropping;
 
-  assign o_vrec_ready = (dropping || accept) && i_rst_n;
-  assign o_srec_ready = (dropping || accept) && i_rst_n;
+  // The readies come from flops. A stop opens them a cycle later, because no source offers a
+  // record in the cycle of a stop. A record taken in reset is lost with the buffer.
+  assign o_vrec_ready = drop_r || accept;
+  assign o_srec_ready = drop_r || accept;
 
   // Drop the records that no burst holds once the issued ones have left
   assign buf_flush = drop_r && (unsent_r == '0);
@@ -309,9 +313,10 @@ module ty_fps_wr
   );
 
   assign o_m_axi_wvalid = w_out_valid && i_rst_n;
-  assign o_m_axi_wdata  = w_out.data;
-  assign o_m_axi_wlast  = w_out.last;
-  assign o_m_axi_wstrb  = '1;
+  assign w_fire = o_m_axi_wvalid && i_m_axi_wready;
+  assign o_m_axi_wdata = w_out.data;
+  assign o_m_axi_wlast = w_out.last;
+  assign o_m_axi_wstrb = '1;
 
   // Responses come back in order on one ID
   assign o_m_axi_bready = i_rst_n;
@@ -329,10 +334,18 @@ module ty_fps_wr
   assign b_error = b_valid_r && (b_resp_r != AXI_RESP_OKAY);
 
   // Status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= 1'b0;
+    end else begin
+      w_beat_r <= w_fire;
+    end
+  end
+
   assign o_idle  = (buf_count == '0) && !aw_valid_r && (outstanding_r == '0) && !b_valid_r &&
                    !w_out_valid;
   assign o_error = b_error;
-  assign o_beat = o_m_axi_wvalid && i_m_axi_wready;
+  assign o_beat = w_beat_r;
 
 `ifndef SYNTHESIS
   // W beats sent of the burst at the head
@@ -340,7 +353,7 @@ module ty_fps_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) w_beats_r <= '0;
-    else if (o_beat) w_beats_r <= o_m_axi_wlast ? '0 : w_beats_r + 1'b1;
+    else if (w_fire) w_beats_r <= o_m_axi_wlast ? '0 : w_beats_r + 1'b1;
   end
 
   a_aw_held :
@@ -375,7 +388,7 @@ module ty_fps_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_queue_valid |-> buf_valid);
   a_wlast_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat |-> 32'(w_beats_r) < AXI_MAX_BEATS);
+      w_fire |-> 32'(w_beats_r) < AXI_MAX_BEATS);
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> outstanding_r != '0);
   a_buffer_count :
@@ -396,6 +409,13 @@ module ty_fps_wr
       buf_push && (waiting_r != '0) && !issue |-> in_kind == kind_r);
   a_bready_out_of_reset :
   assert property (@(posedge i_clk) i_rst_n |-> o_m_axi_bready);
+  a_ready_in_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_r |-> o_vrec_ready && o_srec_ready && !buf_push);
+  a_reset_leaves_nothing :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_idle && waiting_r == '0 && !last_waiting_r);
+  a_beat_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |=> o_beat);
 `endif
 
 endmodule
