@@ -182,8 +182,10 @@ inserted in the previous cycle, so the fill counts include every earlier
 insert. A key put in the stash in the previous cycle is matched by key. A
 second insert into a bucket whose row is waiting merges into that entry, so
 the buffer never holds two rows of one bucket. The issue waits while either
-buffer or the output queue lacks room for every point in flight, and
-``vox_stall`` is high in each cycle that a buffer holds it.
+buffer or the output queue lacks room for every point in flight.
+``vox_stall`` is registered, so it is high in the cycle after each cycle in
+which a buffer holds the issue. A hold in the first cycle of a ``stop`` is
+not counted.
 
 The clear writes an empty row to one bucket of each table a cycle, buckets
 0 to 4,095, and empties the stash and both buffers as it starts. It starts
@@ -191,6 +193,16 @@ in the first cycle after reset, in the cycle after ``vox_done``, and in the
 cycle after a ``stop`` that ends a running pass. A ``stop`` during a clear
 does not restart it. After ``vox_full`` no point inserts or leaves until
 ``stop`` drops the pass.
+
+The pass acts on ``stop`` at the clock edge, and no output depends on
+``stop`` or on the reset in the same cycle. In the first cycle of a
+``stop`` the outputs still show the state before it. A point offered in
+that cycle is dropped from the output queue at the edge, whether or not the
+accumulation unit takes it, and no pair is taken. From the second cycle of
+a ``stop`` the pass offers no point, and ``pair_ready`` is high until one
+cycle after ``stop`` falls, so the reader's head pair is taken and dropped.
+``pt_valid`` comes from a flop that is set whenever the output queue holds
+a point.
 
 .. list-table:: Voxel pass rate in the voxel testbench (make test-fps-unit, commit e0e679e), output always ready, seed 1
    :header-rows: 1
@@ -286,6 +298,15 @@ and the next iteration's first read is issued in that cycle. An iteration
 therefore takes 2 ceil(C / 64) + 9 cycles, which is ceil(C / 32) + 9, or
 ceil(C / 32) + 10 when the last row holds no upper-half entry. The lanes
 stall only when both queued records are still waiting for the writer.
+
+The lanes act on ``stop`` at the clock edge, as the voxel pass does, and no
+output depends on ``stop`` or on the reset in the same cycle. In the first
+cycle of a ``stop`` a read, a write-back or a record that was due is still
+presented. The read and the write-back carry the same rows and distances as
+without the ``stop``, and the store is rewritten before its next read. The
+record queue is emptied at the edge whether or not the writer takes the
+record. From the second cycle of a ``stop`` the lanes neither access the
+store nor offer a record, and no iteration starts.
 
 .. list-table:: Sampling rate in the lanes testbench (make test-fps-unit, commit e0e679e), writer always ready
    :header-rows: 1
