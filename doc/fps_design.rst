@@ -163,7 +163,10 @@ Voxel pass
 
 ``ty_fps_vox`` takes one point a cycle and runs it through three stages
 after a pair register, which hands out lane 0 and then lane 1. The key and
-its bucket in each choice table are formed on the way into the issue stage.
+its bucket in each choice table are formed on the way into the issue stage,
+from the edge exponent registered on every cycle. The job is static for
+several cycles before the first point arrives, so the register needs no
+enable.
 Each bucket bit is the XOR of the key bits whose hash row sets it, with the
 rows computed from the package's ``hash_row`` at elaboration. In the issue
 stage the point reads its bucket row in one bank of each choice table
