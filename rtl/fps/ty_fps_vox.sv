@@ -72,6 +72,9 @@ module ty_fps_vox
   logic                                       table_flush;
   logic       [       SLOT_W:0]               voxels_r;
   logic       [     SLOT_W-1:0]               start_slot_r;
+  logic                                       stop_r;
+  logic       [     EDGE_W-1:0]               edge_r;
+  logic                                       stall_r;
 
   // Serializer
   point_t     [            1:0]               ser_points_r;
@@ -82,6 +85,7 @@ module ty_fps_vox
   logic                                       ser_lane;
   logic       [            1:0]               ser_rest;
   logic                                       ser_take;
+  logic                                       pair_accept;
   point_t                                     ser_point;
   logic       [      KEY_W-1:0]               ser_key;
   logic                                       pair_take;
@@ -150,6 +154,7 @@ module ty_fps_vox
   logic                                       out_pop;
   logic       [  OUT_CNT_W-1:0]               out_count;
   logic                                       out_ready;
+  logic                                       pt_valid_r;
 
   // Run the pass from start to its last point, failure or stop
   always_ff @(posedge i_clk) begin
@@ -160,7 +165,7 @@ module ty_fps_vox
       full_r    <= 1'b0;
     end else begin
       done_r <= out_pop && o_pt.last;
-      full_r <= e_active && no_room;
+      full_r <= e_active && no_room && !i_stop;
       if (i_stop || done_r) running_r <= 1'b0;
       else if (i_start) running_r <= 1'b1;
       if (i_stop || i_start) failed_r <= 1'b0;
@@ -170,6 +175,12 @@ module ty_fps_vox
 
   assign o_done = done_r;
   assign o_full = full_r;
+
+  // Register the stop for the ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stop_r <= 1'b0;
+    else stop_r <= i_stop;
+  end
 
   // Clear one bucket of each table a cycle after reset and after each pass
   assign clear_start = done_r || (i_stop && running_r);
@@ -197,8 +208,11 @@ module ty_fps_vox
   assign ser_point = ser_points_r[ser_lane];
   assign ser_take = ser_valid && k_take;
 
-  assign o_pair_ready = i_stop || (running_r && !failed_r && (!ser_valid || (k_take && ser_rest == '0)));
-  assign pair_take = i_pair_valid && o_pair_ready && !i_stop;
+  // Take no pair in the first cycle of a stop, and raise the ready from its second cycle on. The
+  // stop reaches the ready through a flop, because the ready is timed as a port.
+  assign pair_accept = running_r && !failed_r && (!ser_valid || (k_take && ser_rest == '0));
+  assign pair_take = i_pair_valid && pair_accept && !i_stop;
+  assign o_pair_ready = stop_r || pair_accept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
@@ -218,11 +232,17 @@ module ty_fps_vox
     end
   end
 
+  // Register the edge exponent, which is static for cycles before the first point, so that the
+  // shift and the hash start from a flop
+  always_ff @(posedge i_clk) begin
+    edge_r <= i_edge_exp;
+  end
+
   // Quantize to the key
   assign ser_key = {
-    COORD_W'($signed(ser_point.z) >>> i_edge_exp),
-    COORD_W'($signed(ser_point.y) >>> i_edge_exp),
-    COORD_W'($signed(ser_point.x) >>> i_edge_exp)
+    COORD_W'($signed(ser_point.z) >>> edge_r),
+    COORD_W'($signed(ser_point.y) >>> edge_r),
+    COORD_W'($signed(ser_point.x) >>> edge_r)
   };
 
   // Issue the lookup when both buffers and the output queue have room for it
@@ -231,7 +251,14 @@ module ty_fps_vox
   // that cycle is harmless because the clear follows
   assign issue = k_valid_r && (&table_room) && out_room && !failed_r;
   assign k_take = !k_valid_r || issue;
-  assign o_stall = k_valid_r && !(&table_room) && out_room && !failed_r && !i_stop;
+
+  // Count the held issue a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stall_r <= 1'b0;
+    else stall_r <= k_valid_r && !(&table_room) && out_room && !failed_r && !i_stop;
+  end
+
+  assign o_stall = stall_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) k_valid_r <= 1'b0;
@@ -312,7 +339,9 @@ module ty_fps_vox
   end
 
   // Decide: found in a bucket, the stash or the last insert, else place the new key
-  assign e_active = e_valid_r && !failed_r && !i_stop;
+  // A stop is applied at the registers that outlive it, not here, to keep it off the decision.
+  // The stages, the queue and the table buffers empty at the same edge.
+  assign e_active = e_valid_r && !failed_r;
 
   assign table_hit = |bucket_hit;
   assign table_slot = bucket_hit[0] ? bucket_slot[0] : bucket_slot[1];
@@ -326,8 +355,9 @@ module ty_fps_vox
                                 (both_full && (stash_count_r == STASH_CNT_W'(STASH))));
   assign new_voxel = e_active && !found && !no_room;
 
-  assign insert[0] = new_voxel && !both_full && (way_count[0] <= way_count[1]);
-  assign insert[1] = new_voxel && !both_full && (way_count[0] > way_count[1]);
+  // The tables take no insert in a cycle that flushes them
+  assign insert[0] = new_voxel && !both_full && (way_count[0] <= way_count[1]) && !i_stop;
+  assign insert[1] = new_voxel && !both_full && (way_count[0] > way_count[1]) && !i_stop;
   assign stash_insert = new_voxel && both_full;
 
   assign slot = found ? found_slot : voxels_r[SLOT_W-1:0];
@@ -338,8 +368,8 @@ module ty_fps_vox
       voxels_r     <= '0;
       start_slot_r <= '0;
     end else begin
-      if (new_voxel) voxels_r <= voxels_r + 1'b1;
-      if (e_active && !no_room && e_is_start_r) start_slot_r <= slot;
+      if (new_voxel && !i_stop) voxels_r <= voxels_r + 1'b1;
+      if (e_active && !no_room && e_is_start_r && !i_stop) start_slot_r <= slot;
     end
   end
 
@@ -364,7 +394,7 @@ module ty_fps_vox
     if (!i_rst_n || clear_start) begin
       stash_valid_r <= '0;
       stash_count_r <= '0;
-    end else if (stash_insert) begin
+    end else if (stash_insert && !i_stop) begin
       stash_valid_r[stash_count_r[STASH_W-1:0]] <= 1'b1;
       stash_count_r                             <= stash_count_r + 1'b1;
     end
@@ -396,21 +426,31 @@ module ty_fps_vox
       .o_ready(out_ready),
       .i_data (out_data),
       .o_valid(out_valid),
-      .i_ready(i_pt_ready && !i_stop),
+      .i_ready(out_pop),
       .o_data (o_pt),
       .o_count(out_count)
   );
 
-  assign o_pt_valid = out_valid && !i_stop;
-  assign out_pop    = o_pt_valid && i_pt_ready;
+  // Keep the output valid in a flop beside the queue's count, so that it reaches the port from a
+  // register alone. A stop empties both at the edge.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) pt_valid_r <= 1'b0;
+    else pt_valid_r <= out_push || (out_count > OUT_CNT_W'(1)) || (out_valid && !out_pop);
+  end
+
+  assign o_pt_valid = pt_valid_r;
+  assign out_pop    = pt_valid_r && i_pt_ready && !i_stop;
 
 `ifndef SYNTHESIS
-  // A stop may drop the waiting pair, because the reader flushes on the same stop
+  // A stop may drop the waiting pair, because the reader flushes on the same stop. The reader is
+  // idle once the stop falls, when the ready is still high.
   a_pair_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pair_valid && !o_pair_ready |=> i_stop || (i_pair_valid && $stable(
+      i_pair_valid && !o_pair_ready && !i_stop |=> i_stop || (i_pair_valid && $stable(
       i_pair
   )));
+  a_no_pair_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r && !i_stop |-> !i_pair_valid);
   a_pair_has_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pair_valid |-> i_pair.valid != 2'b00);
   a_pt_stable :
@@ -437,6 +477,17 @@ module ty_fps_vox
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |=> !o_full);
   a_no_output_after_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_r |-> !out_push);
+  a_edge_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r |-> edge_r == i_edge_exp);
+  a_pt_valid_matches_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pt_valid == out_valid);
+  a_quiet_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_r |-> o_pair_ready && !o_pt_valid && !pair_take && !out_push && !o_stall);
+  a_stall_held_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> $past(
+      k_valid_r && !issue && !i_stop
+  ));
 `endif
 
 endmodule

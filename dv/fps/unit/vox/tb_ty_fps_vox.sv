@@ -197,6 +197,7 @@ module tb_ty_fps_vox;
   int clear_run = 0;
   int clear_runs = 0;
   int reset_edges = 0;
+  bit stop_before = 1'b0;
   string pass_name = "";
 
   task automatic fail(string text);
@@ -208,6 +209,7 @@ module tb_ty_fps_vox;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     reset_edges <= rst_n ? 0 : reset_edges + 1;
+    stop_before <= rst_n && stop;
     if (!rst_n) begin
       if (reset_edges > 0 && (pt_valid || pair_ready || done || full)) begin
         fail("output high in reset");
@@ -230,9 +232,11 @@ module tb_ty_fps_vox;
         if (clear_run != CLEAR_CYCLES) fail($sformatf("clear ran %0d cycles", clear_run));
         clear_run = 0;
       end
-      if (stop && pt_valid) fail("point offered during stop");
-      if (stop && !pair_ready) fail("pair not taken during stop");
-      if (pt_valid && pt_ready) begin
+      // The pass acts on a stop at the edge: from the cycle after a stop cycle it offers nothing,
+      // and in a stop's later cycles it takes every pair. A point offered in a stop is dropped.
+      if (stop_before && pt_valid) fail("point offered after a stop cycle");
+      if (stop_before && stop && !pair_ready) fail("pair not taken in a stop's second cycle");
+      if (pt_valid && pt_ready && !stop) begin
         if (!scoring) begin
           fail("point with no pass");
         end else if (out_count >= exp_slot.size()) begin
@@ -690,3 +694,12 @@ module tb_ty_fps_vox;
   end
 
 endmodule
+
+// Check both choice tables against the properties of their proof, the callers' rules included.
+// The sweep over every bucket is left to the proof, because it costs 4,096 compares a cycle.
+bind ty_fps_vox_table fv_fps_table_props #(
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .SWEEP       (1'b0)
+) u_table_props (
+    .*
+);
