@@ -42,6 +42,9 @@ module ty_fps_lanes
   count_t                                   count_r;
   logic       [STORE_ROW_W-1:0]             last_row_r;
   count_t                                   sample_r;
+  count_t                                   sample_nxt;
+  count_t                                   count_nxt;
+  logic                                     record_last_r;
   logic                                     done_r;
 
   // Newest sample
@@ -55,8 +58,8 @@ module ty_fps_lanes
   point_t                                   best_point_r;
   logic                                     best_done_r;
   logic                                     best_first_r;
+  logic                                     job_start;
   logic                                     hand_over;
-  logic                                     record_last;
   logic                                     launch;
 
   // Row reads
@@ -121,9 +124,9 @@ module ty_fps_lanes
 
   // Hand the best entry to the record queue, and start the next iteration at once. The queue
   // holds two records, so sampling runs on while the writer holds one back.
-  assign hand_over   = best_done_r && rec_room;
-  assign record_last = (sample_r + 1'b1 == count_r);
-  assign launch      = hand_over && !record_last;
+  assign job_start = i_start && !active_r;
+  assign hand_over = best_done_r && rec_room;
+  assign launch    = hand_over && !record_last_r;
 
   // Job state
   always_ff @(posedge i_clk) begin
@@ -143,8 +146,22 @@ module ty_fps_lanes
     end
   end
 
+  // Flag the last record a cycle ahead, from the count that the job state takes next, to keep the
+  // compare off the read port
+  always_comb begin
+    sample_nxt = sample_r;
+    if (job_start) sample_nxt = '0;
+    if (hand_over) sample_nxt = sample_r + 1'b1;
+    count_nxt = job_start ? i_count : count_r;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_start && !active_r) begin
+    if (!i_rst_n || i_stop) record_last_r <= 1'b0;
+    else record_last_r <= (sample_nxt + 1'b1 == count_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_start) begin
       entries_r  <= i_entries;
       count_r    <= i_count;
       last_row_r <= STORE_ROW_W'((i_entries - 1'b1) >> (LANE_W + 1));
@@ -222,7 +239,7 @@ module ty_fps_lanes
     upper_row_r <= lower_row_r;
   end
 
-  assign o_rd_en  = rd_issue && !i_stop;
+  assign o_rd_en  = rd_issue;
   assign o_rd_row = rd_row;
 
   // Present the lower half of a row in the cycle after its read and the upper half in the next,
@@ -291,7 +308,7 @@ module ty_fps_lanes
 
   always_comb begin
     for (int b = 0; b < STORE_BANKS; b++) begin
-      o_wr_en[b] = out_valid && out_upper && lower_mask_r[b] && !i_stop;
+      o_wr_en[b] = out_valid && out_upper && lower_mask_r[b];
       o_wdata[b] = {out_entry[b], lower_entry_r[b]};
     end
   end
@@ -327,7 +344,7 @@ module ty_fps_lanes
   end
 
   assign rec_in.data = REC_W'(record);
-  assign rec_in.last = record_last;
+  assign rec_in.last = record_last_r;
 
   ty_fifo #(
       .DATA_W($bits(rec_t)),
@@ -348,7 +365,7 @@ module ty_fps_lanes
   );
 
   assign rec_take    = rec_held && i_rec_ready && !i_stop;
-  assign o_rec_valid = rec_held && !i_stop;
+  assign o_rec_valid = rec_held;
   assign o_rec       = rec_out;
   assign o_done      = done_r;
   assign o_idle      = !active_r && !rec_held;
@@ -376,6 +393,17 @@ module ty_fps_lanes
       o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
       o_rec
   ));
+
+  // The last record is flagged from the registered compare
+  a_record_last_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> record_last_r == (sample_r + 1'b1 == count_r));
+
+  // A stop acts at the edge, so the cycle after it is quiet
+  a_quiet_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_stop
+  ) |-> !o_rd_en && !(|o_wr_en) && !o_rec_valid && !launch && !tree_valid);
 
   // Nothing streams once the last record is produced
   a_quiet_after_last :

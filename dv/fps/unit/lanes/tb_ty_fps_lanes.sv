@@ -27,6 +27,7 @@ module tb_ty_fps_lanes;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic stop = 1'b0;
+  bit stop_before = 1'b0;
 
   // Store ports
   logic [SLOT_W-1:0] capture_index = '0;
@@ -259,8 +260,10 @@ module tb_ty_fps_lanes;
         end
       end
     end
-    if (stop && (wide_rd_en || (|wide_wr_en) || rec_valid))
-      fail("store access or record in a stop");
+    // The lanes act on a stop at the edge, so the cycle after a stop cycle is quiet
+    if (stop_before && (wide_rd_en || (|wide_wr_en) || rec_valid))
+      fail("store access or record after a stop cycle");
+    stop_before <= rst_n && stop;
   end
 
   // Writer backpressure and accumulation-port reads that meet the appends
