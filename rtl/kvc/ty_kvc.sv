@@ -52,25 +52,6 @@ module ty_kvc
 
   assign clear = i_flush || i_start;
 
-  // Hold every valid and ready output low while in reset
-  logic exp_ready;
-  logic page_in_ready;
-  logic fill_req_valid;
-  logic cand_valid;
-  logic sel_ready;
-  logic k_valid;
-  logic vreq_ready;
-  logic v_valid;
-
-  assign o_exp_ready      = i_rst_n && exp_ready;
-  assign o_page_ready     = i_rst_n && page_in_ready;
-  assign o_fill_req_valid = i_rst_n && fill_req_valid;
-  assign o_cand_valid     = i_rst_n && cand_valid;
-  assign o_sel_ready      = i_rst_n && sel_ready;
-  assign o_k_valid        = i_rst_n && k_valid;
-  assign o_vreq_ready     = i_rst_n && vreq_ready;
-  assign o_v_valid        = i_rst_n && v_valid;
-
   // Page entries from the expansion
   logic       page_valid;
   logic       page_ready;
@@ -83,7 +64,7 @@ module ty_kvc
       .i_rst_n(i_rst_n),
       .i_flush(clear),
       .i_valid(i_page_valid),
-      .o_ready(page_in_ready),
+      .o_ready(o_page_ready),
       .i_data (i_page),
       .o_valid(page_valid),
       .i_ready(page_ready),
@@ -116,7 +97,7 @@ module ty_kvc
       .i_clear     (clear),
       .i_edge_exp  (edge_exp_r),
       .i_exp_valid (i_exp_valid),
-      .o_exp_ready (exp_ready),
+      .o_exp_ready (o_exp_ready),
       .i_exp       (i_exp),
       .i_page_valid(page_valid),
       .o_page_ready(page_ready),
@@ -220,7 +201,7 @@ module ty_kvc
       .i_miss_valid      (miss_valid),
       .i_miss            (miss),
       .o_miss_room       (miss_room),
-      .o_req_valid       (fill_req_valid),
+      .o_req_valid       (o_fill_req_valid),
       .i_req_ready       (i_fill_req_ready),
       .o_req             (o_fill_req),
       .i_beat_valid      (i_fill_beat_valid),
@@ -290,7 +271,7 @@ module ty_kvc
       .o_coord_en   (coord_en),
       .o_coord_row  (coord_row),
       .i_coord_data (coord_data),
-      .o_cand_valid (cand_valid),
+      .o_cand_valid (o_cand_valid),
       .i_cand_ready (i_cand_ready),
       .o_cand       (o_cand)
   );
@@ -330,8 +311,8 @@ module ty_kvc
     end
   end
 
-  assign sel_ready  = k_job_ready && store_room;
-  assign vreq_ready = v_job_ready && store_valid;
+  assign o_sel_ready  = k_job_ready && store_room;
+  assign o_vreq_ready = v_job_ready && store_valid;
 
   ty_fifo #(
       .DATA_W($bits(kept_job_t)),
@@ -363,7 +344,7 @@ module ty_kvc
       .o_rd_en     (k_en),
       .o_rd_row    (k_row),
       .i_rd_data   (k_data),
-      .o_beat_valid(k_valid),
+      .o_beat_valid(o_k_valid),
       .i_beat_ready(i_k_ready),
       .o_beat      (o_k),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -384,7 +365,7 @@ module ty_kvc
       .o_rd_en     (v_en),
       .o_rd_row    (v_row),
       .i_rd_data   (v_data),
-      .o_beat_valid(v_valid),
+      .o_beat_valid(o_v_valid),
       .i_beat_ready(i_v_ready),
       .o_beat      (o_v),
       .o_done      (v_done),
@@ -415,9 +396,11 @@ module ty_kvc
   a_sel_store_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(u_sel_store.rd_ptr_r) < SEL_STORE_DEPTH && int'(u_sel_store.wr_ptr_r) < SEL_STORE_DEPTH);
-  a_outputs_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_exp_ready && !o_page_ready && !o_fill_req_valid
-    && !o_cand_valid && !o_sel_ready && !o_k_valid && !o_vreq_ready && !o_v_valid);
+  // Valid outputs come from reset flops and are not gated, so they are low only from the first
+  // edge in reset on. The readies may be high in reset.
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_fill_req_valid && !o_cand_valid && !o_k_valid
+    && !o_v_valid);
 
   // Only reads abandoned by a flush may return to an idle fill tracker
   logic flushed_r;

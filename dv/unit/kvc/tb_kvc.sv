@@ -273,6 +273,17 @@ module tb_kvc;
     $error("cycle %0d: %s", cycle, msg);
   endtask
 
+  // Take no transfer in a reset cycle, because the readies come from flops and can be high there
+  logic exp_take;
+  logic page_take;
+  logic sel_take;
+  logic vreq_take;
+
+  assign exp_take  = exp_valid && exp_ready && rst_n;
+  assign page_take = page_valid && page_ready && rst_n;
+  assign sel_take  = sel_valid && sel_ready && rst_n;
+  assign vreq_take = vreq_valid && vreq_ready && rst_n;
+
   // Expansion stream
   int unsigned exp_next;
 
@@ -281,10 +292,10 @@ module tb_kvc;
       exp_valid <= 1'b0;
       exp_next  <= 0;
     end else begin
-      if (exp_valid && exp_ready) exp_next <= exp_next + 1;
-      if (!(exp_valid && !exp_ready)) begin
+      if (exp_take) exp_next <= exp_next + 1;
+      if (!(exp_valid && !exp_take)) begin
         int unsigned q;
-        q = (exp_valid && exp_ready) ? exp_next + 1 : exp_next;
+        q = exp_take ? exp_next + 1 : exp_next;
         if (q < n_queries && (fast || ($urandom % 4) != 0)) begin
           exp_valid         <= 1'b1;
           exp_q.query       <= q_rec[q];
@@ -313,7 +324,7 @@ module tb_kvc;
       int unsigned b;
       g = page_group;
       b = page_beat;
-      if (page_valid && page_ready) begin
+      if (page_take) begin
         if (2 * (b + 1) >= g_pages[g]) begin
           g++;
           b = 0;
@@ -324,7 +335,7 @@ module tb_kvc;
       while (g < n_groups && g_pages[g] == 0) g++;
       page_group <= g;
       page_beat  <= b;
-      if (!(page_valid && !page_ready)) begin
+      if (!(page_valid && !page_take)) begin
         if (g < n_groups && (fast || ($urandom % 4) != 0)) begin
           page_valid <= 1'b1;
           for (int i = 0; i < 2; i++) begin
@@ -575,10 +586,10 @@ module tb_kvc;
     if (!running) begin
       sel_valid <= 1'b0;
     end else begin
-      if (sel_valid && sel_ready) begin
+      if (sel_take) begin
         k_expect.push_back(sel_queue.pop_front());
       end
-      if (!(sel_valid && !sel_ready)) begin
+      if (!(sel_valid && !sel_take)) begin
         if (sel_queue.size() != 0 && (fast || ($urandom % 3) != 0)) begin
           pick_t p;
           p = sel_queue[0];
@@ -681,8 +692,8 @@ module tb_kvc;
           last_progress <= cycle;
         end
       end
-      if (vreq_valid && vreq_ready) void'(vreq_queue.pop_front());
-      if (!(vreq_valid && !vreq_ready)) begin
+      if (vreq_take) void'(vreq_queue.pop_front());
+      if (!(vreq_valid && !vreq_take)) begin
         if (vreq_queue.size() != 0 && (fast || ($urandom % 3) != 0)) begin
           vreq_valid <= 1'b1;
           vreq_qidx  <= query_idx_t'(vreq_queue[0]);
@@ -707,20 +718,20 @@ module tb_kvc;
     end
   end
 
-  // Reset and flush checks: quiet ports in reset and after a flush, a transfer in the first
-  // cycle after reset
+  // Reset and flush checks: no valid output after a reset edge or after a flush, offers in reset
+  // that leave nothing behind, a transfer in the first cycle after reset
   bit          rst_seen;
   bit          check_first;
   int unsigned first_transfers;
+  int unsigned reset_offers;
 
   always @(posedge clk) begin
     rst_seen <= rst_n;
-    if (!rst_n && cycle > 0) begin
-      if (exp_ready || page_ready || sel_ready || vreq_ready)
-        fail("a ready output is high in reset");
+    if (!rst_seen && cycle > 0) begin
       if (fill_req_valid || cand_valid || k_valid || v_valid)
-        fail("a valid output is high in reset");
+        fail("a valid output is high after a reset edge");
     end
+    if (!rst_n && ((exp_valid && exp_ready) || (page_valid && page_ready))) reset_offers++;
     if (rst_n && !rst_seen && check_first) begin
       if (!(exp_valid && exp_ready))
         fail("expansion port took no transfer in the first cycle after reset");
@@ -801,6 +812,7 @@ module tb_kvc;
     bank_wait_cycles     = 0;
     bank_wait_max        = 0;
     first_transfers      = 0;
+    reset_offers         = 0;
     sel_queue.delete();
     k_expect.delete();
     v_expect.delete();
@@ -819,6 +831,8 @@ module tb_kvc;
       @(posedge clk);
       check_first <= 1'b0;
       if (first_transfers == 0) fail("the first cycle after reset was not checked");
+      $display("job %0d: %0d offers met a high ready in reset and were not taken", job,
+               reset_offers);
     end else begin
       @(posedge clk);
       start <= 1'b1;
