@@ -28,15 +28,14 @@ module ty_dist
   localparam int unsigned DIST_BLK_W = $bits(dist_blk_t);
 
   logic                          in_valid;
-  logic                          in_ready;
   cand_blk_t                     in_blk;
   logic                          advance;
   logic                          out_ready;
-  logic                          out_valid;
-  dist_blk_t                     out_blk;
   logic                          key_valid;
   dist_blk_t                     key_blk;
   logic                          query_done_r;
+  logic                          radius_on_r;
+  logic         [          31:0] radius_sq_r;
 
   logic                          diff_valid_r;
   blk_head_t                     diff_head_r;
@@ -61,15 +60,12 @@ module ty_dist
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
       .i_valid(i_cand_valid && o_cand_ready),
-      .o_ready(in_ready),
+      .o_ready(o_cand_ready),
       .i_data (i_cand),
       .o_valid(in_valid),
       .i_ready(advance),
       .o_data (in_blk)
   );
-
-  // Hold no port open while in reset
-  assign o_cand_ready = in_ready && i_rst_n;
 
   // Every stage moves together, and the output slice absorbs the stall edge
   assign advance = out_ready;
@@ -113,6 +109,13 @@ module ty_dist
     end
   end
 
+  // Copy the radius fields, which reach every lane's key. The configuration is held through the
+  // job, and the first block reaches the mask several cycles after the start.
+  always_ff @(posedge i_clk) begin
+    radius_on_r <= i_cfg.radius_on;
+    radius_sq_r <= i_cfg.radius_sq;
+  end
+
   // Radius mask and sort keys
   always_comb begin
     key_valid      = sum_valid_r;
@@ -123,7 +126,7 @@ module ty_dist
     for (int lane = 0; lane < DIST_LANES; lane++) begin
       logic keep;
       keep = sum_r[lane].tag.valid;
-      if (RADIUS_EN && i_cfg.radius_on && (sum_r[lane].distance > DIST_W'(i_cfg.radius_sq))) begin
+      if (RADIUS_EN && radius_on_r && (sum_r[lane].distance > DIST_W'(radius_sq_r))) begin
         keep = 1'b0;
       end
       key_blk.ent[lane].key  = keep ? {sum_r[lane].distance, sum_r[lane].tag.idx} : KEY_INVALID;
@@ -175,20 +178,17 @@ module ty_dist
       .i_valid(key_valid),
       .o_ready(out_ready),
       .i_data (key_blk),
-      .o_valid(out_valid),
+      .o_valid(o_dist_valid),
       .i_ready(i_dist_ready),
-      .o_data (out_blk)
+      .o_data (o_dist)
   );
-
-  assign o_dist_valid = out_valid && i_rst_n;
-  assign o_dist       = out_blk;
 
   // End of query
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       query_done_r <= 1'b0;
     end else begin
-      query_done_r <= out_valid && i_dist_ready && out_blk.last;
+      query_done_r <= o_dist_valid && i_dist_ready && o_dist.last;
     end
   end
 
@@ -208,6 +208,8 @@ module ty_dist
   a_valid_lanes_keyed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     key_valid |-> (key_blk.ent[0].key == KEY_INVALID) || key_blk.ent[0].key[POINT_IDX_W-1:0] == sum_r[0].tag.idx);
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_dist_valid);
   a_done_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_query_done |-> $past(
       o_dist_valid && i_dist_ready && o_dist.last
