@@ -127,7 +127,7 @@ module ty_topk
       .o_data (in_blk)
   );
 
-  assign o_dist_ready = in_ready && room_r && i_rst_n;
+  assign o_dist_ready = in_ready && room_r;
   assign accept       = i_dist_valid && o_dist_ready;
   assign take         = in_valid && sort_adv;
 
@@ -409,9 +409,9 @@ module ty_topk
     end
   end
 
-  assign o_sel_valid  = sel_valid_r && i_rst_n;
+  assign o_sel_valid  = sel_valid_r;
   assign o_sel        = sel_r;
-  assign o_meta_valid = meta_valid_r && i_rst_n;
+  assign o_meta_valid = meta_valid_r;
   assign o_meta       = meta_r;
 
 `ifndef SYNTHESIS
@@ -442,6 +442,8 @@ module ty_topk
     o_meta_valid && !i_meta_ready |=> o_meta_valid && $stable(
       o_meta
   ));
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_sel_valid && !o_meta_valid);
   a_info_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) info_push |-> info_ready);
   a_info_ready :
