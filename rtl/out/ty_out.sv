@@ -55,9 +55,11 @@ module ty_out
   logic                                                scale_sign_r;
   logic          [      FP32_EXP_W-1:0]                scale_exp_r;
   logic          [           SIG_W-1:0]                scale_sig_r;
+  addr_t                                               out_addr_r;
   logic                                                abs_valid_r;
   beat_side_t                                          abs_side_r;
   lane_abs_t     [     VALUE_LANES-1:0]                abs_r;
+  logic          [     VALUE_LANES-1:0]                abs_neg_r;
   logic                                                partial_valid_r;
   beat_side_t                                          partial_side_r;
   lane_partial_t [     VALUE_LANES-1:0]                partial_r;
@@ -78,6 +80,8 @@ module ty_out
   logic          [     VALUE_LANES-1:0][  SHIFT_W-1:0] lead_nxt;
   logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] partial_sum;
   logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] partial_carry;
+  logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] fixed_sum;
+  logic          [     VALUE_LANES-1:0][PRODUCT_W-1:0] fixed_carry;
   logic          [     VALUE_LANES-1:0][      LOW_W:0] low_nxt;
   beat_t                                               bf16_nxt;
   logic          [           EXP_W-1:0]                exponent_nxt     [VALUE_LANES];
@@ -119,17 +123,19 @@ module ty_out
   assign k_count = (SEL_CNT_W + 1)'(k_of(i_cfg.k_log2_div8));
   assign head_on = MAX_H'((9'(1) << (9'(1) << i_cfg.h_log2)) - 9'(1));
 
-  // Copy the output scale at the job start, because it feeds every multiplier
+  // Copy the output scale and base at the job start, because they feed every multiplier and the
+  // address adder
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       scale_sign_r <= i_cfg.out_scale[31];
       scale_exp_r  <= i_cfg.out_scale[FP32_MANT_W+:FP32_EXP_W];
       scale_sig_r  <= {1'b1, i_cfg.out_scale[FP32_MANT_W-1:0]};
+      out_addr_r   <= i_cfg.out_addr;
     end
   end
 
   // Take result beats only against room in the value buffer
-  assign o_res_ready = (res_credit_r != '0) && i_rst_n;
+  assign o_res_ready = (res_credit_r != '0);
   assign res_take    = i_res_valid && o_res_ready;
   assign res_beat    = i_res.first ? '0 : res_beat_r;
 
@@ -164,10 +170,16 @@ module ty_out
     end
   end
 
-  // Multiply each magnitude by the scale significand, leaving the carries unresolved
+  // Multiply each magnitude by the scale significand, leaving the carries unresolved. A negative
+  // input arrives as its ones' complement, so one more carry-save row adds the missing significand.
   always_comb begin
     for (int lane = 0; lane < VALUE_LANES; lane++) begin
+      logic [PRODUCT_W-1:0] missing;
       {partial_carry[lane], partial_sum[lane]} = csa_multiply(abs_r[lane].mag, scale_sig_r);
+      missing = abs_neg_r[lane] ? PRODUCT_W'(scale_sig_r) : '0;
+      fixed_sum[lane] = partial_sum[lane] ^ partial_carry[lane] ^ missing;
+      fixed_carry[lane] = ((partial_sum[lane] & partial_carry[lane]) | (partial_sum[lane] & missing)
+          | (partial_carry[lane] & missing)) << 1;
     end
   end
 
@@ -216,7 +228,8 @@ module ty_out
   end
 
   // Conversion pipeline, not reset. Each stage loads only behind its valid,
-  // so the lanes hold between beats.
+  // so the lanes hold between beats. The input stage takes the ones' complement of a negative
+  // input, because a full negation is a carry chain straight behind the port.
   always_ff @(posedge i_clk) begin
     if (res_take) begin
       abs_side_r.first <= i_res.first;
@@ -229,7 +242,8 @@ module ty_out
         beyond = (8'({res_beat, LANE_IDX_W'(lane)}) >= channels);
         abs_r[lane].sign <= acc[ACC_W-1] ^ scale_sign_r;
         abs_r[lane].zero <= (acc == '0) || beyond;
-        abs_r[lane].mag  <= acc[ACC_W-1] ? MAG_W'(-acc) : MAG_W'(acc);
+        abs_r[lane].mag  <= MAG_W'(acc ^ {ACC_W{acc[ACC_W-1]}});
+        abs_neg_r[lane]  <= acc[ACC_W-1];
       end
     end
 
@@ -238,8 +252,8 @@ module ty_out
       for (int lane = 0; lane < VALUE_LANES; lane++) begin
         partial_r[lane].sign <= abs_r[lane].sign;
         partial_r[lane].zero <= abs_r[lane].zero;
-        partial_r[lane].sum_row <= partial_sum[lane];
-        partial_r[lane].carry_row <= partial_carry[lane];
+        partial_r[lane].sum_row <= fixed_sum[lane];
+        partial_r[lane].carry_row <= fixed_carry[lane];
       end
     end
 
@@ -328,7 +342,8 @@ module ty_out
       .o_count(meta_count)
   );
 
-  assign o_meta_ready = meta_ready && i_rst_n;
+  // Derive the ready from the registered count, because the FIFO gates its own ready with the reset
+  assign o_meta_ready = (meta_count != META_CNT_W'(META_FIFO_DEPTH));
 
   // Start a record once its header and every value beat are buffered
   assign start_record = !record_active_r && !req_valid_r && meta_valid && (value_count >= VALUE_CNT_W'(value_beats));
@@ -392,15 +407,15 @@ module ty_out
 
   always_ff @(posedge i_clk) begin
     if (start_record) begin
-      req_r.addr <= i_cfg.out_addr + (AXI_ADDR_W'(meta.qidx) << RECORD_SHIFT);
+      req_r.addr <= out_addr_r + (AXI_ADDR_W'(meta.qidx) << RECORD_SHIFT);
       req_r.len  <= AXI_LEN_W'(record_beats - 1'b1);
     end
     if (beat_load) beat_r <= beat_nxt;
   end
 
-  assign o_wr_req_valid  = req_valid_r && i_rst_n;
+  assign o_wr_req_valid  = req_valid_r;
   assign o_wr_req        = req_r;
-  assign o_wr_beat_valid = beat_valid_r && i_rst_n;
+  assign o_wr_beat_valid = beat_valid_r;
   assign o_wr_beat       = beat_r;
 
   // Count record responses
@@ -473,6 +488,10 @@ module ty_out
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       norm_valid_r && !norm_r[lane].zero |-> exponent_nxt[lane] >= EXP_W'(1) && exponent_nxt[lane] <= EXP_W'(254));
   end
+  a_meta_ready :
+  assert property (@(posedge i_clk) i_rst_n |-> o_meta_ready == meta_ready);
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_wr_req_valid && !o_wr_beat_valid);
   a_meta_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_count <= META_CNT_W'(META_FIFO_DEPTH));
 `endif
