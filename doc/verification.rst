@@ -23,9 +23,13 @@ drops every outstanding transaction on a reset. On request it also holds W
 or AW ready low for a set number of cycles once a set number of record
 bursts has been taken. Protocol checks cover both interfaces: no burst
 crosses 4 KiB, lengths and sizes are legal, payloads are held until
-accepted, W bursts are never paused once started, and every valid and ready
-output of the block is low at every rising edge in reset, so no port takes a
-transfer. A cycle watchdog ends a hung test. The memory model also logs the
+accepted, W bursts are never paused once started, every valid and ready
+output of the block is low at every rising edge in reset, and no handshake
+of either interface completes in a reset cycle. In the first cycle after a
+reset the register port's ``arready`` must be high, a write half presented
+in that cycle must be taken, and ``rready`` and ``bready`` must be high. A
+status write's AW (ID 0) must not be presented while a read lacks its last
+beat or a write of another ID lacks its response. A cycle watchdog ends a hung test. The memory model also logs the
 record write responses counted so far at every status write and reset, and
 for each build the cycle of its first point read, its last slot map write
 before the first rank read, and that rank read. The host can wait until a
@@ -47,6 +51,15 @@ takes nothing from that cycle. The conditions are the following.
 Each condition can also wait until a given number of record AWs has been
 taken. A condition that is not reached within the job's cycle budget fails
 the test.
+
+The host's ``reset_pick`` command aims a reset at a point of the running
+job instead, no earlier than a delay of 0 to a given number of cycles that
+the host draws from the seed. The points are the first cycle of the job's
+first data read (the AR after the descriptor fetch), an AR presented, an R
+beat of a burst that has already delivered one, an AW presented, a W burst
+part sent, a B presented, and a register access in flight. RING_HEAD is
+polled meanwhile, so most of these resets also cut a register access. The
+test fails when the job presents its status write before the point.
 
 A test is a case file in ``dv/tests/cases/`` with a seed and a memory profile
 in ``dv/tests/tests.txt``. ``dv/run_tests.py`` runs each one in three steps:
@@ -236,7 +249,16 @@ Test plan
        with the value the write left, reads every register,
        compares memory with the reset rule, then runs the build and the
        attention job again and checks them against the model. ring_reset
-       does not compare memory with the rule
+       does not compare memory with the rule. reset_random resets a build at
+       its first point read and six attention jobs at ``reset_pick`` points
+       (an R burst half received, an AR, an AW, a W burst half sent, a B,
+       a register access), each after a delay drawn from the seed, compares
+       memory with the reset rule after each, presents a write and a read in
+       the first cycle after each, rebuilds, and checks the last build and
+       attention job against the model. With these checks the whole list passed
+       (76 tests, and the 8 known failures failed only on their named lines),
+       and reset_random also passed under Verilator with
+       ``python3 dv/coverage/run_coverage.py --block pta -k '^reset_random$'``
    * - Build job
      - build_sweep, build_ground, build_boxes, build_cluster (above 4 GiB),
        build_edges (every edge exponent and the limit coordinates),

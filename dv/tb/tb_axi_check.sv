@@ -85,6 +85,26 @@ module tb_axi_check #(
                    || s_bvalid || s_arready || s_rvalid || irq))
   else tb_pkg::fail("reset: a valid, ready or irq output of the block is high in reset");
 
+  // No transfer in reset, and one can be taken in the first cycle after it
+  logic rst_q;
+
+  always @(posedge i_clk) rst_q <= i_rst_n;
+
+  a_reset_no_handshake: assert property (@(posedge i_clk)
+    !i_rst_n |-> !((awvalid && awready) || (wvalid && wready) || (bvalid && bready)
+                   || (arvalid && arready) || (rvalid && rready) || (s_awvalid && s_awready)
+                   || (s_wvalid && s_wready) || (s_bvalid && s_bready)
+                   || (s_arvalid && s_arready) || (s_rvalid && s_rready)))
+  else tb_pkg::fail("reset: a handshake completed in a reset cycle");
+
+  a_first_cycle_taken: assert property (@(posedge i_clk)
+    i_rst_n && rst_q === 1'b0 |-> s_arready && (!s_awvalid || s_awready)
+                                  && (!s_wvalid || s_wready) && rready && bready)
+  else tb_pkg::fail($sformatf("reset: transfer refused in the first cycle after reset (arready %0b, awvalid %0b awready %0b, wvalid %0b wready %0b, rready %0b, bready %0b)",
+                              $sampled(s_arready), $sampled(s_awvalid), $sampled(s_awready),
+                              $sampled(s_wvalid), $sampled(s_wready), $sampled(rready),
+                              $sampled(bready)));
+
   a_ready_out_of_reset: assert property (@(posedge i_clk)
     i_rst_n |-> rready && bready)
   else tb_pkg::fail("axi: rready or bready low outside reset");
@@ -265,6 +285,32 @@ module tb_axi_check #(
       if (s_awvalid && s_awready) lite_writes_aw++;
       if (s_wvalid && s_wready) lite_writes_w++;
       if (s_arvalid && s_arready) lite_reads++;
+    end
+  end
+
+  // The status write of a job is presented only once every read of the job has
+  // its data and every other write its response
+  localparam logic [ID_W-1:0] STATUS_ID = '0;
+
+  int unsigned job_writes_open;
+  int unsigned reads_open;
+  logic        status_aw_held;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_writes_open <= 0;
+      reads_open <= 0;
+      status_aw_held <= 1'b0;
+    end else begin
+      if (awvalid && awid == STATUS_ID && !status_aw_held
+          && (job_writes_open != 0 || reads_open != 0)) begin
+        tb_pkg::fail($sformatf("axi: status AW at 0x%010h presented with %0d writes without B and %0d reads without their last beat",
+                               awaddr, job_writes_open, reads_open));
+      end
+      status_aw_held <= awvalid && !awready && awid == STATUS_ID;
+      job_writes_open <= job_writes_open + int'(aw_hs && awid != STATUS_ID)
+                         - int'(b_hs && bid != STATUS_ID);
+      reads_open <= reads_open + int'(ar_hs) - int'(r_hs && rlast);
     end
   end
 

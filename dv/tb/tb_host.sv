@@ -32,18 +32,20 @@ module tb_host #(
   input  logic                i_irq,
 
   // Reset trigger
-  output logic [1:0]          o_watch_kind,
+  output logic [3:0]          o_watch_kind,
   output logic [MEM_ADDR_W-1:0] o_watch_address,
   output int unsigned         o_watch_threshold,
   output int unsigned         o_watch_after,
   input  logic                i_watch_fire,
   input  int unsigned         i_watch_fills,
   input  int unsigned         i_watch_records,
-  input  int unsigned         i_watch_stall
+  input  int unsigned         i_watch_stall,
+  input  int unsigned         i_watch_status_writes
 );
 
   localparam int unsigned RESPONSE_TIMEOUT = 4096;
   localparam int unsigned MAX_GAP = 3;
+  localparam logic [ADDR_W-1:0] RING_HEAD_ADDR = ADDR_W'(12'h02C);
 
   string       script[$];
   int          script_line[$];
@@ -98,12 +100,18 @@ module tb_host #(
     return value;
   endfunction
 
-  function automatic logic [1:0] watch_kind(string name);
+  function automatic logic [3:0] watch_kind(string name);
     case (name)
-      "fills":        return 2'd1;
-      "write_stall":  return 2'd2;
-      "status_write": return 2'd3;
-      default:        return 2'd0;
+      "fills":        return 4'd1;
+      "write_stall":  return 4'd2;
+      "status_write": return 4'd3;
+      "job_first":    return 4'd4;
+      "ar":           return 4'd5;
+      "r_mid":        return 4'd6;
+      "aw":           return 4'd7;
+      "w_mid":        return 4'd8;
+      "b":            return 4'd9;
+      default:        return 4'd0;
     endcase
   endfunction
 
@@ -133,6 +141,7 @@ module tb_host #(
       "mem_error":  begin args = 3; text_word = 3; end
       "reset":      args = 1;
       "reset_on":   begin args = 5; text_word = 1; end
+      "reset_pick": begin args = 4; text_word = 1; end
       "rw_first":   begin args = 5; addr_word = 1; data_first = 2; data_last = 2; end
       "mem_hold":   begin args = 4; text_word = 1; end
       "dump":       begin args = 3; text_word = 3; end
@@ -163,6 +172,10 @@ module tb_host #(
       return $sformatf("unknown reset condition '%s'", words[1]);
     end
     if (words[0] == "reset_on" && num(words[4]) == 0) return "reset needs at least one cycle";
+    if (words[0] == "reset_pick" && words[1] != "reg" && watch_kind(words[1]) < 4) begin
+      return $sformatf("unknown reset point '%s'", words[1]);
+    end
+    if (words[0] == "reset_pick" && num(words[3]) < 2) return "reset_pick needs two reset cycles";
     if (words[0] == "rw_first" && (num(words[3]) >= (64'd1 << ADDR_W)
                                    || num(words[4]) >> DATA_W != 0
                                    || num(words[5]) >> DATA_W != 0)) begin
@@ -266,6 +279,87 @@ module tb_host #(
                                tb_pkg::cycle, i_watch_fills, i_watch_records, i_watch_stall));
     o_watch_kind <= '0;
     apply_reset(cycles);
+  endtask
+
+  // Register access in flight at the port, for resets aimed at one. Kept from
+  // the host's own ports, because the simulator used for coverage does not see
+  // the driver's task state from here.
+  logic reg_read_open;
+  logic reg_write_open;
+
+  always @(posedge i_clk) begin
+    if (!o_rst_n) begin
+      reg_read_open <= 1'b0;
+      reg_write_open <= 1'b0;
+    end else begin
+      if (o_arvalid && i_arready) reg_read_open <= 1'b1;
+      if (i_rvalid && o_rready) reg_read_open <= 1'b0;
+      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) reg_write_open <= 1'b1;
+      if (i_bvalid && o_bready) reg_write_open <= 1'b0;
+    end
+  end
+
+  wire reg_access = o_arvalid || o_awvalid || o_wvalid || reg_read_open || reg_write_open;
+
+  // Reset at a point of the running job, no earlier than a delay drawn from the
+  // seed. RING_HEAD is polled meanwhile, so the reset can meet a register access
+  // in flight, which then ends as aborted. The point must come before the job's
+  // status write is presented, because the reset rule is checked against a job
+  // that has no status.
+  task automatic reset_pick(string kind, int unsigned delay_max, int unsigned cycles,
+                            longint unsigned limit);
+    longint unsigned start;
+    int unsigned delay;
+    int unsigned status_start;
+    bit fired;
+    delay = kind == "job_first" ? 0 : tb_rand_pkg::rand_range(rng, 0, delay_max);
+    start = tb_pkg::cycle;
+    status_start = i_watch_status_writes;
+    fired = 1'b0;
+    just_reset = 1'b0;
+    u_axil.leave_first_cycle();
+    o_watch_kind <= watch_kind(kind);
+    o_watch_after <= 0;
+    tb_pkg::log_line($sformatf("RESET pick %s from cycle %0d after %0d cycles", kind, start,
+                               delay));
+    fork
+      begin
+        logic [DATA_W-1:0] data;
+        logic [1:0] resp;
+        longint unsigned ar_cycle;
+        bit aborted;
+        string problem;
+        while (!fired && !tb_pkg::failed) begin
+          u_axil.read(RING_HEAD_ADDR, data, resp, ar_cycle, aborted, problem);
+          if (problem != "") tb_pkg::fail(problem);
+          if (!aborted && resp !== 2'b00) tb_pkg::fail("reset_pick: RING_HEAD read not OKAY");
+        end
+      end
+      begin
+        bit reg_busy;
+        forever begin
+          @(negedge i_clk);
+          reg_busy = reg_access;
+          if (i_watch_status_writes != status_start) begin
+            tb_pkg::fail($sformatf("reset_pick %s: the job wrote its status before the point",
+                                   kind));
+            break;
+          end
+          if (tb_pkg::cycle - start >= delay && (kind == "reg" ? reg_busy : i_watch_fire)) break;
+          if (tb_pkg::cycle - start > limit) begin
+            tb_pkg::fail($sformatf("reset_pick %s: point not reached in %0d cycles", kind,
+                                   limit));
+            break;
+          end
+        end
+        tb_pkg::log_line($sformatf("RESET %s cycle %0d register access %0d fills %0d records %0d",
+                                   kind, tb_pkg::cycle, reg_busy, i_watch_fills,
+                                   i_watch_records));
+        fired = 1'b1;
+        o_watch_kind <= '0;
+        apply_reset(cycles);
+      end
+    join
   endtask
 
   // A register write and a read presented together in the first cycle after
@@ -405,6 +499,8 @@ module tb_host #(
       "reset": apply_reset(int'(num(words[1])));
       "reset_on": reset_on(words[1], num(words[2]), int'(num(words[3])), int'(num(words[4])),
                            num(words[5]));
+      "reset_pick": reset_pick(words[1], int'(num(words[2])), int'(num(words[3])),
+                               num(words[4]));
       "rw_first": begin
         logic [DATA_W-1:0] rdata;
         logic [1:0] rresp;

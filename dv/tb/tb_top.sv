@@ -71,7 +71,7 @@ module tb_top #(
   logic                     irq;
 
   // Reset trigger
-  logic [1:0]               watch_kind;
+  logic [3:0]               watch_kind;
   logic [ADDR_W-1:0]        watch_address;
   int unsigned              watch_threshold;
   int unsigned              watch_after;
@@ -79,6 +79,7 @@ module tb_top #(
   int unsigned              watch_fills;
   int unsigned              watch_records;
   int unsigned              watch_stall;
+  int unsigned              watch_status_writes;
 
   // Clock, cycle count and watchdog
   longint unsigned max_cycles = 64'd5_000_000;
@@ -193,7 +194,8 @@ module tb_top #(
     .i_watch_fire     (watch_fire),
     .i_watch_fills    (watch_fills),
     .i_watch_records  (watch_records),
-    .i_watch_stall    (watch_stall)
+    .i_watch_stall    (watch_stall),
+    .i_watch_status_writes(watch_status_writes)
   );
 
   // Reset trigger
@@ -211,6 +213,7 @@ module tb_top #(
     .o_fills    (watch_fills),
     .o_records  (watch_records),
     .o_stall    (watch_stall),
+    .o_status_writes(watch_status_writes),
     .awvalid    (m_awvalid),
     .awready    (m_awready),
     .awid       (m_awid),
