@@ -288,9 +288,18 @@ accepted, when more than four bursts wait for their response, when a burst
 writes a slot that is published and not yet read, and when a burst is issued
 after a reset before ``ENABLE`` has been set. The port checks fail
 a test when a valid or ready output or ``o_irq`` is high in a cycle with
-``i_rst_n`` low, when ``bready`` is low out of reset, when a control output is
-unknown out of reset, and when a request or response is dropped or changed
-before it is taken. The reader fails a test when ``RING_WR`` moves back, runs
+``i_rst_n`` low (at every such edge, the first edge of the first reset
+included), when a handshake of either AXI interface or of the event port
+completes in a reset cycle, when ``bready`` is low out of reset, when a
+control output is unknown out of reset, and when a request or response is
+dropped or changed before it is taken. In the first cycle after a reset they
+also require ``o_evt_ready``, ``bready`` and ``arready`` of the register port
+high, and ``awready`` and ``wready`` high for a write half presented in that
+cycle. They fail a test when an AW is first presented after the ``OKAY``
+write that clears ``ENABLE`` has been answered, or more than four cycles after
+the first response other than OKAY, until a write sets ``ENABLE`` again, and
+when ``STATUS.BUSY`` reads 0 in a cycle in which a burst is presented or
+waits for its response. The reader fails a test when ``RING_WR`` moves back, runs
 more than the ring ahead of ``RING_RD``, or passes a slot that no burst with
 an OKAY response has written since the reader last collected it. A cycle
 watchdog (``+max_cycles``, 3,000,000 by default) ends a hung test.
@@ -343,6 +352,14 @@ e0e679e, on an 8-core machine that other work shared,
 wall time and 13.0 minutes of CPU time (7.2 in the simulator, 3.1 in the
 checks and 2.7 in case generation). The longest test, ``total_saturate``,
 took 48 s. The runner ends with ``N passed, N failed``.
+
+With the reset, halt and stop checks of the port checks and the test
+reset_random added, the same command passed all 54 tests on a heavily loaded
+machine. Two later changes of the testbench (the register access point of
+``reset_pick`` and the cycle in which a ``STATUS`` read behind a write is
+taken) were followed by reset_random and the register, bus error, stop and
+reset tests only. reset_random also passed under Verilator with
+``python3 dv/coverage/run_coverage.py --block lhr -k '^reset_random$'``.
 
 A line of the test list that ends in ``# known[TARGET; TARGET]: REASON`` is
 a known failure, judged as the Verification document's section Known failures
@@ -472,6 +489,13 @@ that follow a reset. The host takes these commands.
    * - ``reset N``, ``reset_beats N``, ``reset_mid_burst LIMIT N``
      - A reset of N cycles, with events on the port through it, or once a
        burst is part written
+   * - ``reset_pick POINT DELAY N LIMIT``
+     - A reset of N cycles at the first cycle in which POINT holds, no earlier
+       than a delay of 0 to DELAY cycles drawn from the seed. POINT is
+       ``column`` (the cycle after a COLUMN beat), ``aw`` (an AW presented),
+       ``w_mid`` (a burst part written), ``b`` (a response presented),
+       ``reg`` (a register access in flight) or ``any``. Reset is driven at
+       the falling edge, so the block samples it at the end of that cycle
    * - ``wait_mid_burst LIMIT``
      - Waits until the memory has taken part of a burst
    * - ``pub_probe K LIMIT``
@@ -622,6 +646,13 @@ Test plan
    * - reset_mid_burst
      - The same with the reset while the memory has taken part of a burst
      - 25
+   * - reset_random
+     - Six runs cut by resets of 2 to 4 cycles at ``reset_pick`` points
+       (the first cycle of a column, an AW waiting, a burst part written, a
+       response arriving, a register access in flight, any cycle), each after
+       a delay drawn from the seed and followed by the register checks with
+       the first read in the first cycle after reset, then a full run
+     - 54
    * - stop_many
      - ``ENABLE`` cleared at five points of a column and its pass, run after
        run, then a full run
@@ -988,6 +1019,15 @@ Where the specification leaves a choice, the tests follow these readings.
   Tychy-PTA.
 - "The register port takes a transaction in" the first cycle after reset is
   read as: an access presented in that cycle is accepted in it.
+- "Within four cycles of its handshake ... From then on no burst is issued"
+  is read as: no AW is first presented later than four cycles after the
+  handshake of the first response other than OKAY. The checker's cut of a
+  halted run is stricter and allows one cycle.
+- "Bursts already issued complete" is read as: an AW presented before the
+  write that clears ``ENABLE`` is answered may still be taken, and none is
+  presented after it.
+- ``STATUS.BUSY`` reads 0 only in a cycle in which no AW or W is presented
+  and every accepted burst has its response.
 - "The cycle in which ``bvalid`` first rises is the first cycle that sees the
   new value" is read as: ``bvalid`` rises in the cycle after the write is
   taken.

@@ -34,7 +34,12 @@ module tb_lhr_host #(
   // Beat placed on the event port in a chosen cycle of a register access
   output logic                  o_sync_valid,
   output logic [1:0]            o_sync_kind,
-  output logic [EVT_DATA_W-1:0] o_sync_data
+  output logic [EVT_DATA_W-1:0] o_sync_data,
+
+  // Points at the ports that a reset can be aimed at
+  input  logic                  i_column_next,
+  input  logic                  i_port_aw,
+  input  logic                  i_port_b
 );
 
   import tb_lhr_pkg::*;
@@ -66,6 +71,7 @@ module tb_lhr_host #(
   int              script_line[$];
   longint unsigned max_cycles = 64'd3_000_000;
   int unsigned     reset_count;
+  longint unsigned rng;
   bit              bus_busy;
   int unsigned     probes;
   int unsigned     clears;
@@ -130,6 +136,7 @@ module tb_lhr_host #(
     sync_kind = '0;
     sync_data = '0;
     sync_repeat = 1;
+    rng = tb_rand_pkg::rng_init(64'd7);
     void'($value$plusargs("max_cycles=%d", max_cycles));
   end
 
@@ -189,6 +196,7 @@ module tb_lhr_host #(
       "reset":            args = 1;
       "reset_beats":      args = 1;
       "reset_mid_burst":  args = 2;
+      "reset_pick":       begin args = 4; first_text = 1; last_text = 1; end
       "wait_mid_burst":   args = 1;
       "run_begin":        args = 3;
       "sensor":           args = 1;
@@ -230,6 +238,10 @@ module tb_lhr_host #(
     if ((words[0] == "reset" || words[0] == "reset_beats") && num(words[1]) < 2) begin
       return "reset needs at least two cycles";
     end
+    if (words[0] == "reset_pick" && !(words[1] inside {"column", "aw", "w_mid", "b", "reg", "any"})) begin
+      return $sformatf("unknown reset point '%s'", words[1]);
+    end
+    if (words[0] == "reset_pick" && num(words[3]) < 2) return "reset needs at least two cycles";
     return "";
   endfunction
 
@@ -422,7 +434,7 @@ module tb_lhr_host #(
 
   // Reset for a number of cycles; return in the last one, so that the next
   // command drives its access in the first cycle after reset
-  task automatic apply_reset(int unsigned cycles, bit with_beats = 1'b0);
+  task automatic apply_reset(int unsigned cycles, bit with_beats = 1'b0, bit at_negedge = 1'b0);
     longint unsigned start;
     o_rst_n <= 1'b0;
     u_axil.reset_begin();
@@ -435,7 +447,7 @@ module tb_lhr_host #(
       sync_kind <= 2'd0;
       sync_data <= {4{17'h1_0000}};
     end
-    start = cycle + 1;
+    start = at_negedge ? cycle : cycle + 1;
     in_reset = 1'b1;
     enabled_since_reset = 1'b0;
     reset_count++;
@@ -448,6 +460,60 @@ module tb_lhr_host #(
     ring_restart();
     event_line($sformatf("reset %0d %0d %0d", run_index, start, cycle + 1));
     log_line($sformatf("HOST reset in cycles %0d to %0d", start, cycle));
+  endtask
+
+  // Register access in flight at the port, for resets aimed at one. Kept from
+  // the host's own ports, because the simulator used for coverage does not see
+  // the driver's task state from here.
+  logic reg_read_open;
+  logic reg_write_open;
+
+  always @(posedge i_clk) begin
+    if (!o_rst_n) begin
+      reg_read_open <= 1'b0;
+      reg_write_open <= 1'b0;
+    end else begin
+      if (o_arvalid && i_arready) reg_read_open <= 1'b1;
+      if (i_rvalid && o_rready) reg_read_open <= 1'b0;
+      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) reg_write_open <= 1'b1;
+      if (i_bvalid && o_bready) reg_write_open <= 1'b0;
+    end
+  end
+
+  wire reg_access = o_arvalid || o_awvalid || o_wvalid || reg_read_open || reg_write_open;
+
+  // Reset at a point of the run, no earlier than a delay drawn from the seed. The
+  // point is looked for at the falling edge and reset is driven there, so the
+  // block samples it at the end of the cycle in which the point holds.
+  task automatic reset_pick(string kind, longint unsigned delay_max, int unsigned cycles,
+                            longint unsigned limit, string where);
+    longint unsigned start;
+    longint unsigned delay;
+    bit hit;
+    bit reg_busy;
+    delay = kind == "column" ? 0 : longint'(tb_rand_pkg::rand_range(rng, 0, int'(delay_max)));
+    start = cycle;
+    log_line($sformatf("HOST reset_pick %s from cycle %0d after %0d cycles", kind, start, delay));
+    forever begin
+      @(negedge i_clk);
+      reg_busy = reg_access;
+      case (kind)
+        "column": hit = i_column_next;
+        "aw":     hit = i_port_aw;
+        "w_mid":  hit = w_mid_burst;
+        "b":      hit = i_port_b;
+        "reg":    hit = reg_busy;
+        default:  hit = 1'b1;
+      endcase
+      if (cycle - start >= delay && hit) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: reset point %s not reached in %0d cycles", where, kind, limit));
+        return;
+      end
+    end
+    log_line($sformatf("HOST reset_pick %s in cycle %0d, register access %0d, %0d bursts open",
+                       kind, cycle, reg_busy, outstanding));
+    apply_reset(cycles, 1'b0, 1'b1);
   endtask
 
   // Wait for STATUS.BUSY to fall, then collect every published record
@@ -758,6 +824,7 @@ module tb_lhr_host #(
         end
         "reset": apply_reset(num(words[1]));
         "reset_beats": apply_reset(num(words[1]), 1'b1);
+        "reset_pick": reset_pick(words[1], num(words[2]), num(words[3]), num(words[4]), where);
         "reset_mid_burst": begin
           while (!w_mid_burst) begin
             @(posedge i_clk);

@@ -91,6 +91,11 @@ module tb_lhr_top;
     if (rst_n && sensor_valid && sync_valid) tb_lhr_pkg::fail("a host beat met a sensor beat");
   end
 
+  // Points at the ports that a reset can be aimed at
+  logic column_next;
+
+  always @(posedge clk) column_next <= rst_n && evt_valid && evt_ready && evt_kind == 2'd2;
+
   // Block under test
   ty_lhr_top u_dut (
     .i_clk           (clk),
@@ -167,7 +172,10 @@ module tb_lhr_top;
     .i_irq       (irq),
     .o_sync_valid(sync_valid),
     .o_sync_kind (sync_kind),
-    .o_sync_data (sync_data)
+    .o_sync_data (sync_data),
+    .i_column_next(column_next),
+    .i_port_aw   (m_awvalid),
+    .i_port_b    (m_bvalid)
   );
 
   // Sensor
@@ -212,10 +220,12 @@ module tb_lhr_top;
   tb_lhr_check #(
     .ADDR_W     (ADDR_W),
     .DATA_W     (DATA_W),
+    .LITE_ADDR_W(LITE_ADDR_W),
     .LITE_DATA_W(LITE_DATA_W)
   ) u_check (
     .i_clk    (clk),
     .i_rst_n  (rst_n),
+    .evt_valid(evt_valid),
     .evt_ready(evt_ready),
     .awvalid  (m_awvalid),
     .awready  (m_awready),
@@ -229,12 +239,19 @@ module tb_lhr_top;
     .wlast    (m_wlast),
     .bvalid   (m_bvalid),
     .bready   (m_bready),
+    .bresp    (m_bresp),
+    .s_awvalid(s_awvalid),
     .s_awready(s_awready),
+    .s_awaddr (s_awaddr),
+    .s_wvalid (s_wvalid),
     .s_wready (s_wready),
+    .s_wdata  (s_wdata),
     .s_bvalid (s_bvalid),
     .s_bready (s_bready),
     .s_bresp  (s_bresp),
+    .s_arvalid(s_arvalid),
     .s_arready(s_arready),
+    .s_araddr (s_araddr),
     .s_rvalid (s_rvalid),
     .s_rready (s_rready),
     .s_rdata  (s_rdata),
