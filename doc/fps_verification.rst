@@ -51,10 +51,18 @@ that is not INCR, not of size 16 bytes, not ID 0, longer than 16 beats, off a
 16-byte boundary or across 4 KiB, more than 8 reads or 8 writes outstanding,
 W before its AW, a strobe that is not set, a misplaced ``wlast``, and a read
 of an address outside the job's input. The port checks fail a test when a
-valid or ready output or ``o_irq`` is high in reset, when ``rready`` or
-``bready`` is low out of reset, when a control output is unknown, and when
-AR, AW or W, or a register response, is dropped or changed before it is
-taken. The host fails a test when a register write's ``bvalid`` does not rise
+valid or ready output or ``o_irq`` is high at any edge in reset (the first
+edge of the first reset included), when a handshake of either interface
+completes in a reset cycle, when ``rready`` or ``bready`` is low out of
+reset, when a control output is unknown, and when AR, AW or W, or a register
+response, is dropped or changed before it is taken. In the first cycle after
+a reset they also require ``rready``, ``bready`` and the register port's
+``arready`` high, and ``awready`` and ``wready`` high for a write half
+presented in that cycle. Two checks follow ``STATUS`` reads at the cycle in
+which the register is read: ``BUSY`` at 0 fails the test while an AR, AW or W
+is presented or a burst waits for its data or response, and once a read has
+shown phase ``DRAIN`` or ``BUSY`` at 0, a new AR or AW before the next
+``START`` fails it. The host fails a test when a register write's ``bvalid`` does not rise
 in the cycle after the write is taken, when an access presented in the first
 cycle after a reset is not taken in that cycle, and when a response or read
 value differs from the one the script expects. A cycle watchdog
@@ -165,6 +173,13 @@ order after the first reset.
    * - ``reset``
      - ``cycles`` and ``first``, the register read in the first cycle after
        it. Every register is then read against its reset value
+   * - ``reset_points``
+     - ``job``, the fields of every job, and ``points``, one job for each,
+       with ``port`` (``job_first``, ``ar``, ``r_mid``, ``aw``, ``w_mid``,
+       ``b`` or ``reg``), ``delay_max`` and fields over ``job``. Each job is cut
+       by a reset of 2 to 5 cycles, drawn here, at the first cycle in which its
+       point holds after a delay of 0 to ``delay_max`` cycles that the
+       testbench draws from the seed, while the host polls ``STATUS``
    * - ``regmap``, ``abort_idle``, ``race``, ``abort_race``, ``random``
      - The register map rules, ABORT while idle, the DONE race over several
        small jobs, the ABORT race at the end of a job, and jobs drawn at
@@ -187,7 +202,8 @@ Test plan
 ---------
 
 Every test below passed at commit e0e679e with the seed of the list, from a
-random start state.
+random start state, except reset_random, which was added later (see What was
+run).
 
 .. list-table::
    :header-rows: 1
@@ -312,6 +328,13 @@ random start state.
        pass, in mid-sampling and in mid-burst, each followed by an access in
        the first cycle after it and by a job on the same points
      - Pass
+   * - reset_random
+     - Seven jobs cut by resets at the first read of a voxel job, an AR
+       waiting, a read burst half received, an AW waiting, a write burst half
+       sent, a response arriving and a register access in flight, each after
+       a delay drawn from the seed, with the reset values read from the first
+       cycle after it, then a VOXEL_SAMPLE job on the same points
+     - Pass
 
 Targets
 -------
@@ -355,6 +378,13 @@ shared machine, with 6.6 minutes of CPU time in simulation, 1.2 in the checks
 and 0.8 in case generation. Case generation is done once and then taken from
 ``build/cases``.
 
+With the reset, handshake and drain checks of Port checks and the test
+reset_random added, the whole list (51 tests) passed with the same command
+on a heavily loaded machine, in 986 s of wall time and 6.1 minutes of CPU
+time in simulation. reset_random also passed under Verilator with
+``python3 dv/coverage/run_coverage.py --block fps -k '^reset_random$'``,
+which runs it alone and so reports the coverage targets as missed.
+
 Five tests (smoke, regmap, reset_idle, back_to_back and abort_race) also
 passed from unknown start values, with ``python3 dv/fps/run_tests.py -j 2
 --x-start`` on the same clone.
@@ -369,6 +399,10 @@ faulty RTL.
 
 Readings of the specification
 -----------------------------
+
+A job enters ``DRAIN`` with no latency stated after the error response or
+the ``ABORT`` write, so the rule that the drain issues no new AR or AW is
+checked from the first ``STATUS`` read that shows the drain.
 
 The rule that an AW is issued only when every beat of its burst is ready
 inside the block cannot be seen at the ports, so no check stands for it

@@ -409,7 +409,13 @@ class Case:
         if "abort_offset" in spec:
             # Offsets are sent as +16 so the host's number stays unsigned
             self.add("abort_at", spec["abort_offset"] + 16)
-        if "reset" in plan:
+        if "reset" in plan and "port" in plan["reset"]:
+            point = plan["reset"]
+            self.add("reset_pick", point["port"], point.get("delay_max", 0),
+                     point.get("cycles", 3), PHASE_LIMIT)
+            self.read("STATUS", RESET_VALUE["STATUS"], READ_MASK["STATUS"])
+            self.read_reset_values()
+        elif "reset" in plan:
             self.wait_point(plan["reset"])
             self.add("reset", plan["reset"].get("cycles", 3))
             # Access in the first cycle after reset, then every register at its reset value
@@ -579,6 +585,16 @@ class Case:
                               "resp": int(rng.integers(1, 4))}}
         return {}
 
+    def step_reset_points(self, spec):
+        """Jobs cut by resets at points of the memory and register ports, each no earlier
+        than a delay that the testbench draws from the seed, with reset lengths drawn here."""
+        for point in spec["points"]:
+            job = dict(spec["job"], **point.get("job", {}))
+            job["plan"] = {"reset": {"port": point["port"],
+                                     "delay_max": point.get("delay_max", 0),
+                                     "cycles": int(self.rng.integers(2, 6))}}
+            self.step_job(job)
+
     def step_abort_race(self, spec):
         """A reference job, then the same job with ABORT taken a few cycles before, in and
         after the cycle in which it ends as done. The memory must answer with fixed delays,
@@ -612,6 +628,8 @@ class Case:
                 self.step_abort_race(spec)
             elif kind == "random":
                 self.step_random(spec)
+            elif kind == "reset_points":
+                self.step_reset_points(spec)
             elif kind == "wait":
                 self.add("wait_cycles", spec["cycles"])
             elif kind == "read":

@@ -28,7 +28,13 @@ module tb_fps_host #(
   input  logic [DATA_W-1:0]   i_rdata,
   input  logic [1:0]          i_rresp,
 
-  input  logic                i_irq
+  input  logic                i_irq,
+
+  // Points at the memory port that a reset can be aimed at
+  input  logic                i_port_ar,
+  input  logic                i_port_r_mid,
+  input  logic                i_port_aw,
+  input  logic                i_port_b
 );
 
   import tb_fps_pkg::*;
@@ -147,6 +153,7 @@ module tb_fps_host #(
       "wait_mid_burst": args = 1;
       "dump":          args = 0;
       "reset":         args = 1;
+      "reset_pick":    begin args = 4; text_arg = 1; end
       "mem_error":     begin args = 3; text_arg = 1; end
       "race_w1c":      args = 2;
       "write_read":    args = 3;
@@ -163,6 +170,11 @@ module tb_fps_host #(
       if (!parse_num(words[i], value)) return $sformatf("bad number '%s'", words[i]);
     end
     if (words[0] == "reset" && num(words[1]) < 2) return "reset needs at least two cycles";
+    if (words[0] == "reset_pick"
+        && !(words[1] inside {"job_first", "ar", "r_mid", "aw", "w_mid", "b", "reg"})) begin
+      return $sformatf("unknown reset point '%s'", words[1]);
+    end
+    if (words[0] == "reset_pick" && num(words[3]) < 2) return "reset needs at least two cycles";
     if (words[0] == "mem_error" && !(words[1] inside {"rd", "wr", "rd_beat", "wr_beat"})) begin
       return "mem_error takes rd, wr, rd_beat or wr_beat";
     end
@@ -255,11 +267,11 @@ module tb_fps_host #(
 
   // Reset for a number of cycles; return in the last one, so that the next
   // command drives its access in the first cycle after reset
-  task automatic apply_reset(int unsigned cycles);
+  task automatic apply_reset(int unsigned cycles, bit at_negedge = 1'b0);
     longint unsigned first;
     o_rst_n <= 1'b0;
     u_axil.reset_begin();
-    first = cycle + 1;
+    first = at_negedge ? cycle : cycle + 1;
     in_reset = 1'b1;
     reset_count++;
     repeat (cycles) @(posedge i_clk);
@@ -269,6 +281,82 @@ module tb_fps_host #(
     u_axil.reset_end();
     event_line($sformatf("reset %0d %0d %0d", job_index, first, cycle + 1));
     log_line($sformatf("HOST reset in cycles %0d to %0d", first, cycle));
+  endtask
+
+  // Register access in flight at the port, for resets aimed at one. Kept from
+  // the host's own ports, because the simulator used for coverage does not see
+  // the driver's task state from here.
+  logic reg_read_open;
+  logic reg_write_open;
+
+  always @(posedge i_clk) begin
+    if (!o_rst_n) begin
+      reg_read_open <= 1'b0;
+      reg_write_open <= 1'b0;
+    end else begin
+      if (o_arvalid && i_arready) reg_read_open <= 1'b1;
+      if (i_rvalid && o_rready) reg_read_open <= 1'b0;
+      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) reg_write_open <= 1'b1;
+      if (i_bvalid && o_bready) reg_write_open <= 1'b0;
+    end
+  end
+
+  wire reg_access = o_arvalid || o_awvalid || o_wvalid || reg_read_open || reg_write_open;
+
+  // Reset at a point of the running job, no earlier than a delay drawn from the
+  // seed. STATUS is polled meanwhile, so the reset can meet a register access in
+  // flight. The point is looked for at the falling edge and reset is driven there,
+  // so the block samples it at the end of the cycle in which the point holds.
+  task automatic reset_pick(string kind, longint unsigned delay_max, int unsigned cycles,
+                            longint unsigned limit, string where);
+    longint unsigned begin_cycle;
+    longint unsigned delay;
+    bit fired;
+    bit first_seen;
+    delay = kind == "job_first" ? 0 : longint'(rand_range(rng, 0, int'(delay_max)));
+    begin_cycle = cycle;
+    fired = 1'b0;
+    first_seen = 1'b0;
+    log_line($sformatf("HOST reset_pick %s from cycle %0d after %0d cycles", kind, begin_cycle,
+                       delay));
+    fork
+      begin
+        logic [DATA_W-1:0] data;
+        logic [1:0] resp;
+        longint unsigned ar_cycle;
+        bit aborted;
+        while (!fired && !failed) begin
+          reg_read(REG_STATUS, data, resp, ar_cycle, aborted);
+          if (!aborted && resp != OKAY) fail($sformatf("%s: STATUS read not OKAY", where));
+        end
+      end
+      begin
+        bit hit;
+        bit reg_busy;
+        forever begin
+          @(negedge i_clk);
+          reg_busy = reg_access;
+          case (kind)
+            "job_first": hit = i_port_ar;
+            "ar":        hit = i_port_ar;
+            "r_mid":     hit = i_port_r_mid;
+            "aw":        hit = i_port_aw;
+            "w_mid":     hit = w_mid_burst;
+            "b":         hit = i_port_b;
+            default:     hit = reg_busy;
+          endcase
+          if (cycle - begin_cycle >= delay && hit) break;
+          if (cycle - begin_cycle > limit) begin
+            fail($sformatf("%s: reset point %s not reached in %0d cycles", where, kind, limit));
+            break;
+          end
+        end
+        log_line($sformatf("HOST reset_pick %s in cycle %0d, register access %0d, %0d read and %0d write beats",
+                           kind, cycle, reg_busy, rd_beats, wr_beats));
+        fired = 1'b1;
+        apply_reset(cycles, 1'b1);
+      end
+    join
   endtask
 
   // Poll STATUS until a field holds a value
@@ -493,6 +581,7 @@ module tb_fps_host #(
         "wait_mid_burst": wait_count("mid", 1, num(words[1]), where);
         "dump": dump_job();
         "reset": apply_reset(num(words[1]));
+        "reset_pick": reset_pick(words[1], num(words[2]), num(words[3]), num(words[4]), where);
         "mem_error": begin
           case (words[1])
             "rd": rd_err_burst = int'(num(words[2]));

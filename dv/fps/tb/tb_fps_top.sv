@@ -135,6 +135,14 @@ module tb_fps_top;
     .o_irq           (irq)
   );
 
+  // Read burst with a beat taken, for resets aimed at the middle of a burst
+  logic r_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) r_open <= 1'b0;
+    else if (m_rvalid && m_rready) r_open <= !m_rlast;
+  end
+
   // Host and reset
   tb_fps_host #(
     .ADDR_W(LITE_ADDR_W),
@@ -161,7 +169,11 @@ module tb_fps_top;
     .o_rready (s_rready),
     .i_rdata  (s_rdata),
     .i_rresp  (s_rresp),
-    .i_irq    (irq)
+    .i_irq    (irq),
+    .i_port_ar   (m_arvalid),
+    .i_port_r_mid(m_rvalid && r_open),
+    .i_port_aw   (m_awvalid),
+    .i_port_b    (m_bvalid)
   );
 
   // Memory
@@ -207,6 +219,7 @@ module tb_fps_top;
   tb_fps_check #(
     .ADDR_W     (ADDR_W),
     .DATA_W     (DATA_W),
+    .LITE_ADDR_W(LITE_ADDR_W),
     .LITE_DATA_W(LITE_DATA_W)
   ) u_check (
     .i_clk    (clk),
@@ -217,7 +230,9 @@ module tb_fps_top;
     .arlen    (m_arlen),
     .arsize   (m_arsize),
     .arburst  (m_arburst),
+    .rvalid   (m_rvalid),
     .rready   (m_rready),
+    .rlast    (m_rlast),
     .awvalid  (m_awvalid),
     .awready  (m_awready),
     .awaddr   (m_awaddr),
@@ -229,13 +244,20 @@ module tb_fps_top;
     .wdata    (m_wdata),
     .wstrb    (m_wstrb),
     .wlast    (m_wlast),
+    .bvalid   (m_bvalid),
     .bready   (m_bready),
+    .s_awvalid(s_awvalid),
     .s_awready(s_awready),
+    .s_awaddr (s_awaddr),
+    .s_wvalid (s_wvalid),
     .s_wready (s_wready),
+    .s_wdata  (s_wdata),
     .s_bvalid (s_bvalid),
     .s_bready (s_bready),
     .s_bresp  (s_bresp),
+    .s_arvalid(s_arvalid),
     .s_arready(s_arready),
+    .s_araddr (s_araddr),
     .s_rvalid (s_rvalid),
     .s_rready (s_rready),
     .s_rdata  (s_rdata),
