@@ -106,10 +106,11 @@ again from index 0.
 The store has three ports, each used in its own phases:
 
 * The accumulation port (voxel pass and finish): one read of a bank word
-  with its data one cycle later, and one write of a bank word, in the same
-  cycle only to different banks.
-* The append port (load and finish): described above. Its ready can fall
-  while the store waits for a bank.
+  with its data two cycles later, held until the data of the next read
+  replaces it, and one write of a bank word, in the same cycle only to
+  different banks.
+* The append port (load and finish): described above. Its ready falls for
+  a cycle after an append that had to wait for a bank.
 * The wide port (sampling): a read of one row of every bank, 64 entries,
   with its data one cycle later, and a write of one row with an enable for
   each bank. A read and a write never share a cycle.
@@ -148,9 +149,10 @@ Memories
 
 Every memory reads with one cycle of latency, and its wrapper holds the word
 of the last read until the next read (Tychy-PTA design, section Memories).
-The lanes take the upper half of a store row a cycle after its read, and the
-finish pass waits with its read data, so both rely on this hold, which the
-wrapper and not the macro provides.
+The lanes take the upper half of a store row a cycle after its read, so they
+rely on this hold, which the wrapper and not the macro provides. The finish
+pass waits with its read data, and relies on the hold of the store's
+accumulation read register and of the first-index array's wrapper.
 
 Entry i of the store sits in bank i mod 32, row i / 64, and in the upper half
 of the row when bit 5 of i is set. A store entry holds either the sampling
@@ -239,46 +241,116 @@ worst case for the banks, and it is not a target.
 Accumulation and finish pass
 ----------------------------
 
-``ty_fps_accum`` runs each point through four stages. Stage A issues the
-read of the point's store row, stage B sees the read data, stage C adds the
-point to its half of the row, and stage D writes the whole row back. A point
-whose row (its own slot or the row partner) is in stage B, C or D when it
-reaches A does not read, and stage C takes the row from the newest of D and
-the last two rows written. A read in A that falls in the bank that D writes
-in the same cycle holds the point in A for that cycle, and ``acc_stall`` is
-high one cycle later for each such cycle. A run of one voxel or of a row pair
-never stalls. A run that moves to another row of the bank just written loses
-up to three cycles. A point that opened its
-voxel starts its half from zero, and its index is written to the first-index
-array by slot.
+``ty_fps_accum`` runs each point through five stages. Stage A issues the
+read of the point's store row, and in stage B the store selects the row
+from its bank and registers it. Stage C takes the row, stage D adds the
+point to its half of the row, and stage E writes the whole row back. A row
+written in stage E is seen by every read issued from the next cycle on.
+
+.. list-table:: Stages of a point that enters stage A in cycle t
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Stage
+     - Cycle
+     - Work
+   * - A
+     - t
+     - Compare the row with stages B to E, and read it if none of them
+       holds it
+   * - B
+     - t + 1
+     - The bank returns the row, and the store registers it
+   * - C
+     - t + 2
+     - Take the row from the store, or the newer copy in E, W1 or W2
+   * - D
+     - t + 3
+     - Add the point, taking the row from E when the point just ahead
+       wrote it
+   * - E
+     - t + 4
+     - Write the row
+
+A point whose row (its own slot or the row partner) is in stage B, C, D or
+E when it reaches A does not read, and takes the newest copy on its way. A
+copy that was in B is the row that E holds when the point adds, so stage D
+takes it. A copy that was in C, D or E is in E, W1 or W2 (the rows written
+one and two cycles before) when the point reaches C, and stage C takes the
+youngest of these. Only E's row is new in D's own cycle, so the add loop
+keeps a single multiplexer. A run of one voxel or of a row pair therefore
+adds up without a stall.
+
+A read in A that falls in the bank that E writes in the same cycle (a
+different row, because the same row is forwarded) holds the point in A for
+that cycle, since a bank has one port, and ``acc_stall`` is high one cycle
+later for each such cycle. A run that moves to another row of the bank
+just written loses up to four cycles. A point that opened its voxel starts
+its half from zero, and its index is written to the first-index array by
+slot.
+
+The store registers the row because the path from the bank macros through
+their read hold and the 32-to-1 bank select leaves too little of the cycle
+for a port between two units, which has half the cycle. The register costs
+the pipeline one stage, one more stage of forwarding (W2 keeps its row),
+and one cycle of the finish pass.
 
 In ``FIRST`` mode an accumulation entry holds the count in bits 127:108, as
 in ``acc_entry_t``, and the first point in bits 47:0. The finish pass treats
 it as a mean of one point with the sum x + 32,768, so both modes share the
 dividers.
 
-The finish pass reads slot v from the store and the first-index array in one
-cycle, forms 2 S + c and 2 c, and divides the three axes by one 16-stage
+The finish pass reads slot v from the store, and the first-index array one
+cycle later, so both words arrive together two cycles after the store read.
+It forms 2 S + c and 2 c, and divides the three axes by one 16-stage
 restoring divider with a shared divisor, one quotient bit a stage. Records and
 appends leave through two four-entry FIFOs, and the pass moves only while
-both have room, so neither ready reaches the read port. A slot is appended
-at least 19 cycles after its read, so every row that an append completes has
-been read before. With both readies high the pass takes V + 22 cycles from
-``finish_start`` to ``finish_done`` in the accumulation testbench
-(make test-fps-unit, commit e0e679e).
+both have room, so neither ready reaches the read port. Both memories hold
+their data until their next read, so a word waits on the bus while the pass
+stops. A read issued in the cycle before the pass stops replaces the bus a
+cycle later, so a word still on the bus then moves to a one-word hold
+register, which the pass empties before the bus. Every read comes with a
+step of the pass, which empties the hold register, so one word is enough. A
+slot is appended at least 20 cycles after its read, so every row that an
+append completes has been read before. With
+both readies high the pass takes V + 22 cycles from ``finish_start`` to
+``finish_done`` in the accumulation testbench (make test-fps-unit, commit
+e0e679e).
+
+The outputs of the unit come from registers, or from logic of registers
+only. A stop clears the stage registers and the FIFOs at the edge, so its
+effect reaches the outputs one cycle later. In the first cycle of a stop
+the unit can still issue a read or a write, offer a record or an append, and
+hold a point with ready low. Each of these belongs to the stopped job and is
+complete, and the store and the writer drop what they take under a stop.
+Point ready can be high in reset, and a point taken in reset is dropped,
+because every stage valid is reset with priority.
 
 Point store and distance lanes
 ------------------------------
 
 ``ty_fps_store`` steers each of its 32 banks to one port a cycle. The wide
 port comes first, then an accumulation read, an accumulation write, and last
-an append or flush write. An append whose upper-half entry falls in a bank
-that the accumulation port uses in that cycle drops ``app_ready``, so you can
-drive both ports in the finish pass and the accumulation port always wins.
-The write word of each bank is formed from the position of the append run
-alone, which keeps the accumulation port's bank decode off the macros' data
-pins. The store captures the point of entry ``capture_index`` as the entry
-is taken, so the lanes can use it from the next cycle.
+an append or flush write. The row of an accumulation read is selected from
+its bank in the next cycle and registered, and the register holds it until
+the row of the next accumulation read replaces it.
+
+Appends enter through a one-entry skid buffer, and append ready is high
+while the skid buffer is empty and no flush runs, so it comes from
+registers only. An append whose upper-half entry falls in a bank that the
+accumulation port uses in that cycle waits in the skid buffer, and ready is
+low in the next cycle, so you can drive both ports in the finish pass and
+the accumulation port always wins. The write word of each bank is formed
+from the position of the append run alone, which keeps the accumulation
+port's bank decode off the macros' data pins. The store captures the point
+of entry ``capture_index`` as the entry is placed, so the lanes can use it
+from the next cycle.
+
+Append ready can be high in reset. An append taken in reset is dropped,
+because the run position, the half-row state and the skid buffer are reset
+with priority. A bank write of such an append does no harm, because each
+load or voxel pass rewrites the store before it is read. The same holds for
+an append taken in a stop.
 
 ``ty_fps_lanes`` reads row r of every bank in one cycle and presents the
 lower halves (entries 64r to 64r + 31) to the 32 lanes in the next cycle and
@@ -463,8 +535,10 @@ review) found the hazards below, and the units handle them as stated.
   the queue. The pass stalls only when a queue is full, and ``CNT_VOX_STALL``
   counts those cycles.
 * The last append (FPS-D4). The store writes every row that holds only a
-  lower-half entry in the cycle after the append flagged last is taken,
-  every pending bank at once. Control starts sampling at least one cycle
+  lower-half entry in the cycle after the append flagged last is placed,
+  every pending bank at once. The accumulation port is idle by then, so
+  that append never waits in the skid buffer and is placed as it is
+  taken. Control starts sampling at least one cycle
   after that append, and the lanes read one cycle after their start, so the
   flush is always complete before the first wide read. An assertion in the
   store checks it.
