@@ -47,6 +47,8 @@ module ty_fps_accum
   localparam int unsigned DIVISOR_W = COUNT_W + 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OWN_COPIES = 4;
+  localparam int unsigned OWN_SLICE = ENTRY_W / OWN_COPIES;
 
   // Store row of a slot: bank from bits 4:0, row from bits 13:6
   typedef struct packed {
@@ -90,57 +92,66 @@ module ty_fps_accum
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Voxel pass: A reads the point's row, B catches the row, C adds the point and D writes the
-  // row back. W1 keeps the last row written.
+  // Voxel pass: A reads the point's row, the store registers it in B, C catches the row, D adds
+  // the point and E writes the row back. W1 and W2 keep the last two rows written.
   logic                     a_valid_r;
   row_key_t                 a_key_r;
   logic                     a_upper_r;
   logic                     a_first_r;
-  offset_t      [      2:0] a_offset_r;
+  offset_t    [        2:0] a_offset_r;
   point_t                   a_init_r;
-  logic         [INDEX_W-1:0] a_index_r;
-  logic         [ SLOT_W-1:0] a_slot_r;
+  logic       [INDEX_W-1:0] a_index_r;
+  logic       [ SLOT_W-1:0] a_slot_r;
   logic                     b_valid_r;
   row_key_t                 b_key_r;
   logic                     b_upper_r;
   logic                     b_first_r;
-  offset_t      [      2:0] b_offset_r;
+  offset_t    [        2:0] b_offset_r;
   point_t                   b_init_r;
-  logic         [      2:0] b_from_r;
+  logic       [        3:0] b_from_r;
   logic                     c_valid_r;
   row_key_t                 c_key_r;
   logic                     c_upper_r;
   logic                     c_first_r;
-  offset_t      [      2:0] c_offset_r;
+  offset_t    [        2:0] c_offset_r;
   point_t                   c_init_r;
-  logic         [      2:0] c_from_r;
-  word_t                    c_older_r;
-  logic         [      3:0] c_own_r;
+  logic       [        3:0] c_from_r;
   logic                     d_valid_r;
   row_key_t                 d_key_r;
-  word_t                    d_data_r;
+  logic                     d_upper_r;
+  logic                     d_first_r;
+  offset_t    [        2:0] d_offset_r;
+  logic                     d_from_e_r;
+  word_t                    d_older_r;
+  logic                     e_valid_r;
+  row_key_t                 e_key_r;
+  word_t                    e_data_r;
   logic                     w1_valid_r;
   row_key_t                 w1_key_r;
   word_t                    w1_data_r;
   logic                     w2_valid_r;
   row_key_t                 w2_key_r;
+  word_t                    w2_data_r;
 
-  logic         [      2:0] a_match;
+  logic       [        3:0] a_match;
   logic                     a_read;
   logic                     a_meet;
   logic                     a_go;
   logic                     pt_take;
   logic                     stall_r;
-  word_t                    b_older;
-  word_t                    c_base;
-  logic         [ENTRY_W-1:0] c_old;
-  acc_entry_t               c_sum_old;
-  acc_entry_t               c_sum_new;
-  word_t                    c_row_new;
+  word_t                    c_older;
+  word_t                    c_start;
+  logic       [        3:0] c_own;
+  word_t                    d_base;
+  logic       [ENTRY_W-1:0] d_old;
+  acc_entry_t               d_sum_old;
+  acc_entry_t               d_sum_new;
+  word_t                    d_row_new;
 
-  // Take a point whenever A moves on
+  // Take a point whenever A moves on. Ready comes from registers only, so it can be high in
+  // reset and low in the first cycle of a stop; the stage valids drop any point taken then.
   assign pt_take    = i_pt_valid && o_pt_ready;
-  assign o_pt_ready = i_rst_n && (i_stop || !a_valid_r || a_go);
+  assign o_pt_ready = !a_valid_r || a_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
@@ -148,6 +159,7 @@ module ty_fps_accum
       b_valid_r  <= 1'b0;
       c_valid_r  <= 1'b0;
       d_valid_r  <= 1'b0;
+      e_valid_r  <= 1'b0;
       w1_valid_r <= 1'b0;
       w2_valid_r <= 1'b0;
     end else begin
@@ -156,7 +168,8 @@ module ty_fps_accum
       b_valid_r  <= a_valid_r && a_go;
       c_valid_r  <= b_valid_r;
       d_valid_r  <= c_valid_r;
-      w1_valid_r <= d_valid_r;
+      e_valid_r  <= d_valid_r;
+      w1_valid_r <= e_valid_r;
       w2_valid_r <= w1_valid_r;
     end
   end
@@ -178,32 +191,36 @@ module ty_fps_accum
     b_upper_r  <= a_upper_r;
     b_first_r  <= a_first_r;
     b_offset_r <= a_offset_r;
-    b_init_r  <= a_init_r;
+    b_init_r   <= a_init_r;
     b_from_r   <= a_match;
     c_key_r    <= b_key_r;
     c_upper_r  <= b_upper_r;
     c_first_r  <= b_first_r;
     c_offset_r <= b_offset_r;
-    c_init_r  <= b_init_r;
+    c_init_r   <= b_init_r;
     c_from_r   <= b_from_r;
-    c_older_r  <= b_older;
-    c_own_r    <= b_first_r ? 4'b0000 : {b_from_r[0] && b_upper_r, b_from_r[0] && !b_upper_r,
-                                         !b_from_r[0] && b_upper_r, !b_from_r[0] && !b_upper_r};
     d_key_r    <= c_key_r;
-    d_data_r   <= c_row_new;
-    w1_key_r   <= d_key_r;
-    w1_data_r  <= d_data_r;
+    d_upper_r  <= c_upper_r;
+    d_first_r  <= c_first_r;
+    d_offset_r <= c_offset_r;
+    d_from_e_r <= c_from_r[0];
+    d_older_r  <= c_start;
+    e_key_r    <= d_key_r;
+    e_data_r   <= d_row_new;
+    w1_key_r   <= e_key_r;
+    w1_data_r  <= e_data_r;
     w2_key_r   <= w1_key_r;
+    w2_data_r  <= w1_data_r;
   end
 
-  // A point whose row is still in B, C or D skips its read and takes the row from D, W1 or W2
-  // when it reaches C. A read that meets D's write on one bank waits a cycle, because a bank has
-  // one port.
+  // A point whose row is still in B, C, D or E skips its read and takes the row from the pipeline.
+  // A read that meets E's write on one bank waits a cycle, because a bank has one port.
   assign a_match[0] = b_valid_r && b_key_r == a_key_r;
   assign a_match[1] = c_valid_r && c_key_r == a_key_r;
   assign a_match[2] = d_valid_r && d_key_r == a_key_r;
+  assign a_match[3] = e_valid_r && e_key_r == a_key_r;
   assign a_read     = a_valid_r && !(|a_match);
-  assign a_meet     = a_read && d_valid_r && d_key_r.bank == a_key_r.bank;
+  assign a_meet     = a_read && e_valid_r && e_key_r.bank == a_key_r.bank;
   assign a_go       = !a_meet;
 
   // Report each lost cycle one cycle late, so that no compare reaches the counters
@@ -214,37 +231,64 @@ module ty_fps_accum
 
   assign o_stall = stall_r;
 
-  // Pick the newest copy of the row. Only D's row is new in C's own cycle, so B already picks
-  // among the older copies (the rows that D and W1 hold now become W1 and W2), which keeps the
-  // add loop to one mux.
+  // Pick the newest copy of the row. Only E's row is new in D's own cycle, so C already picks
+  // among the older copies (the rows that E, W1 and W2 hold now were in C, D and E when the
+  // point was in A), which keeps the add loop to one mux.
   always_comb begin
-    if (b_from_r[1]) b_older = d_data_r;
-    else if (b_from_r[2]) b_older = w1_data_r;
-    else b_older = i_rdata;
+    if (c_from_r[1]) c_older = e_data_r;
+    else if (c_from_r[2]) c_older = w1_data_r;
+    else if (c_from_r[3]) c_older = w2_data_r;
+    else c_older = i_rdata;
   end
 
-  assign c_base = c_from_r[0] ? d_data_r : c_older_r;
+  // A point that opened its voxel starts its half from zero, or in FIRST mode from the first
+  // point. C puts that value in place of the old half, so that the add loop has no term for it.
+  always_comb begin
+    c_start = c_older;
+    if (c_first_r && c_upper_r) c_start[STORE_WORD_W-1:ENTRY_W] = ENTRY_W'(c_init_r);
+    else if (c_first_r) c_start[ENTRY_W-1:0] = ENTRY_W'(c_init_r);
+  end
+
+  assign d_base = d_from_e_r ? e_data_r : d_older_r;
+
+  // Decode the own-half selects in C, one copy for each slice of the entry. The copies are kept,
+  // because synthesis joins equal flops, and a single flop driving all 128 bits of the half
+  // slowed the add loop.
+  assign c_own = c_first_r ? {2'b00, c_upper_r, !c_upper_r} : {c_from_r[0] && c_upper_r, c_from_r[0] && !c_upper_r,
+                                         !c_from_r[0] && c_upper_r, !c_from_r[0] && !c_upper_r};
+
+  (* keep *)
+  logic [OWN_COPIES-1:0][3:0] d_own_r;
+
+  always_ff @(posedge i_clk) begin
+    d_own_r <= {OWN_COPIES{c_own}};
+  end
 
   // Select the slot's own half in one AND-OR level with its own decoded selects, because the
-  // add loop cannot afford the fan-out of c_from_r, c_upper_r and c_first_r in series. A point
-  // that opened its voxel selects no half and starts from zero.
-  assign c_old = ({ENTRY_W{c_own_r[0]}} & c_older_r[ENTRY_W-1:0])
-               | ({ENTRY_W{c_own_r[1]}} & c_older_r[STORE_WORD_W-1:ENTRY_W])
-               | ({ENTRY_W{c_own_r[2]}} & d_data_r[ENTRY_W-1:0])
-               | ({ENTRY_W{c_own_r[3]}} & d_data_r[STORE_WORD_W-1:ENTRY_W]);
+  // add loop cannot afford the fan-out of d_from_e_r and d_upper_r in series. A point that
+  // opened its voxel takes its half from C's word.
+  for (genvar s = 0; s < OWN_COPIES; s++) begin : g_own
+    localparam int unsigned LOW = s * OWN_SLICE;
+    localparam int unsigned HIGH = ENTRY_W + s * OWN_SLICE;
+
+    assign d_old[LOW+:OWN_SLICE] = ({OWN_SLICE{d_own_r[s][0]}} & d_older_r[LOW+:OWN_SLICE])
+               | ({OWN_SLICE{d_own_r[s][1]}} & d_older_r[HIGH+:OWN_SLICE])
+               | ({OWN_SLICE{d_own_r[s][2]}} & e_data_r[LOW+:OWN_SLICE])
+               | ({OWN_SLICE{d_own_r[s][3]}} & e_data_r[HIGH+:OWN_SLICE]);
+  end
 
   // Add the point. FIRST mode adds nothing to an entry that starts as the first point, so both
   // modes share the adders.
   always_comb begin
-    c_sum_old       = acc_entry_t'(c_old | ENTRY_W'(c_init_r));
-    c_sum_new.count = c_sum_old.count + 1'b1;
-    c_sum_new.sum_x = c_sum_old.sum_x + SUM_W'(c_offset_r[0]);
-    c_sum_new.sum_y = c_sum_old.sum_y + SUM_W'(c_offset_r[1]);
-    c_sum_new.sum_z = c_sum_old.sum_z + SUM_W'(c_offset_r[2]);
-    c_row_new = c_upper_r ? {c_sum_new, c_base[ENTRY_W-1:0]} : {c_base[STORE_WORD_W-1:ENTRY_W], c_sum_new};
+    d_sum_old       = acc_entry_t'(d_old);
+    d_sum_new.count = d_sum_old.count + 1'b1;
+    d_sum_new.sum_x = d_sum_old.sum_x + SUM_W'(d_offset_r[0]);
+    d_sum_new.sum_y = d_sum_old.sum_y + SUM_W'(d_offset_r[1]);
+    d_sum_new.sum_z = d_sum_old.sum_z + SUM_W'(d_offset_r[2]);
+    d_row_new = d_upper_r ? {d_sum_new, d_base[ENTRY_W-1:0]} : {d_base[STORE_WORD_W-1:ENTRY_W], d_sum_new};
   end
 
-  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r;
+  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r;
 
   // ---------------------------------------------------------------------------------------------
   // Finish pass: read slot by slot, divide, and hand out records and appends
@@ -256,17 +300,31 @@ module ty_fps_accum
   logic                          fin_read;
   logic                          advance;
 
-  // Data on the read bus
+  // Read in flight, data on the read bus, and an older word held off the bus
+  logic                          wait_valid_r;
+  logic                          wait_upper_r;
+  logic                          wait_last_r;
+  logic     [       SLOT_W-1:0]  wait_slot_r;
   logic                          bus_valid_r;
   logic                          bus_upper_r;
   logic                          bus_last_r;
   logic     [      ENTRY_W-1:0]  bus_entry;
   logic     [      INDEX_W-1:0]  bus_first_index;
+  logic                          hold_valid_r;
+  logic     [      ENTRY_W-1:0]  hold_entry_r;
+  logic     [      INDEX_W-1:0]  hold_first_index_r;
+  logic                          hold_last_r;
+  logic                          head_valid;
+  logic     [      ENTRY_W-1:0]  head_entry;
+  logic     [      INDEX_W-1:0]  head_first_index;
+  logic                          head_last;
+  logic                          head_take;
+  logic                          bus_to_hold;
 
   // Entry, then dividend and divisor
   logic                          ent_valid_r;
-  acc_entry_t                    bus_sums;
-  point_t                        bus_point;
+  acc_entry_t                    head_sums;
+  point_t                        head_point;
   logic     [2:0][    SUM_W-1:0] ent_sum;
   logic     [      COUNT_W-1:0]  ent_count;
   logic     [2:0][    SUM_W-1:0] ent_sum_r;
@@ -304,7 +362,7 @@ module ty_fps_accum
   // The whole pass moves while both queues have room, which depends on flops only, so no
   // ready of the store or writer reaches the read port
   assign advance  = rec_room && app_room;
-  assign fin_read = fin_active_r && !fin_issued_r && advance && !i_stop;
+  assign fin_read = fin_active_r && !fin_issued_r && advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
@@ -328,25 +386,55 @@ module ty_fps_accum
     end
   end
 
-  // Read data waits on the bus while the pass stops. The RAM wrappers keep their read data until
-  // the next read, and in this phase only the pass reads the store and the first-index array.
+  // The store's row reaches the bus two cycles after its read, and the first-index array is read
+  // one cycle later to meet it. Both keep their data until the next read, and in this phase only
+  // the pass reads them, so read data waits on the bus while the pass stops.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_stop) begin
-      bus_valid_r <= 1'b0;
-    end else begin
-      if (fin_read) bus_valid_r <= 1'b1;
-      else if (advance) bus_valid_r <= 1'b0;
-    end
+    if (!i_rst_n || i_stop) wait_valid_r <= 1'b0;
+    else wait_valid_r <= fin_read;
   end
 
   always_ff @(posedge i_clk) begin
     if (fin_read) begin
-      bus_upper_r <= fin_slot_r[HALF_BIT];
-      bus_last_r  <= fin_slot_r == fin_last_slot_r;
+      wait_upper_r <= fin_slot_r[HALF_BIT];
+      wait_last_r  <= fin_slot_r == fin_last_slot_r;
+      wait_slot_r  <= fin_slot_r;
+    end
+    if (wait_valid_r) begin
+      bus_upper_r <= wait_upper_r;
+      bus_last_r  <= wait_last_r;
     end
   end
 
   assign bus_entry = bus_upper_r ? i_rdata[STORE_WORD_W-1:ENTRY_W] : i_rdata[ENTRY_W-1:0];
+
+  // A read issued in the cycle before a stall replaces the bus a cycle later, so a word still
+  // on the bus then moves to the hold register. Every read comes with a step of the pass, which
+  // empties the hold register, so one word of hold is enough.
+  assign head_valid       = hold_valid_r || bus_valid_r;
+  assign head_entry       = hold_valid_r ? hold_entry_r : bus_entry;
+  assign head_first_index = hold_valid_r ? hold_first_index_r : bus_first_index;
+  assign head_last        = hold_valid_r ? hold_last_r : bus_last_r;
+  assign head_take        = advance && head_valid;
+  assign bus_to_hold      = wait_valid_r && bus_valid_r && !(head_take && !hold_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      bus_valid_r  <= 1'b0;
+      hold_valid_r <= 1'b0;
+    end else begin
+      bus_valid_r  <= wait_valid_r || (bus_valid_r && !(head_take && !hold_valid_r));
+      hold_valid_r <= bus_to_hold || (hold_valid_r && !head_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bus_to_hold) begin
+      hold_entry_r       <= bus_entry;
+      hold_first_index_r <= bus_first_index;
+      hold_last_r        <= bus_last_r;
+    end
+  end
 
   // Register the entry
   always_ff @(posedge i_clk) begin
@@ -354,24 +442,24 @@ module ty_fps_accum
       ent_valid_r <= 1'b0;
       div_valid_r <= 1'b0;
     end else if (advance) begin
-      ent_valid_r <= bus_valid_r;
+      ent_valid_r <= head_valid;
       div_valid_r <= ent_valid_r;
     end
   end
 
   // FIRST mode divides the first point by one: (2 S + 1) / 2 with S the offset coordinate. Pick
   // the sums here, so that the mode's fan-out stays off the dividend adders.
-  assign bus_sums  = acc_entry_t'(bus_entry);
-  assign bus_point = bus_entry[KEY_W-1:0];
+  assign head_sums  = acc_entry_t'(head_entry);
+  assign head_point = head_entry[KEY_W-1:0];
 
   always_comb begin
     if (mean_r) begin
-      ent_sum   = {bus_sums.sum_z, bus_sums.sum_y, bus_sums.sum_x};
-      ent_count = bus_sums.count;
+      ent_sum   = {head_sums.sum_z, head_sums.sum_y, head_sums.sum_x};
+      ent_count = head_sums.count;
     end else begin
-      ent_sum[0] = SUM_W'(offset(bus_point.x));
-      ent_sum[1] = SUM_W'(offset(bus_point.y));
-      ent_sum[2] = SUM_W'(offset(bus_point.z));
+      ent_sum[0] = SUM_W'(offset(head_point.x));
+      ent_sum[1] = SUM_W'(offset(head_point.y));
+      ent_sum[2] = SUM_W'(offset(head_point.z));
       ent_count  = COUNT_W'(1);
     end
   end
@@ -380,9 +468,9 @@ module ty_fps_accum
     if (advance) begin
       ent_sum_r              <= ent_sum;
       ent_count_r            <= ent_count;
-      ent_side_r.count       <= bus_sums.count;
-      ent_side_r.first_index <= bus_first_index;
-      ent_side_r.last        <= bus_last_r;
+      ent_side_r.count       <= head_sums.count;
+      ent_side_r.first_index <= head_first_index;
+      ent_side_r.last        <= head_last;
     end
   end
 
@@ -460,9 +548,8 @@ module ty_fps_accum
       .o_count(app_count)
   );
 
-  // Offer nothing in the cycle of a stop
-  assign o_rec_valid = rec_fifo_valid && !i_stop;
-  assign o_app_valid = app_fifo_valid && !i_stop;
+  assign o_rec_valid = rec_fifo_valid;
+  assign o_app_valid = app_fifo_valid;
 
   // Pack the voxel record and the sampling entry
   always_comb begin
@@ -507,19 +594,20 @@ module ty_fps_accum
   logic                     index_we;
   logic [SLOT_W-1:0]        index_addr;
 
-  // Issue nothing in the cycle of a stop
-  assign o_rd_en   = (!i_stop && a_read && a_go) || fin_read;
+  // Accesses of the first cycle of a stop belong to the stopped job and are harmless, because
+  // every load or voxel pass rewrites what it reads
+  assign o_rd_en   = (a_read && a_go) || fin_read;
   assign o_rd_bank = fin_active_r ? fin_slot_r[STORE_BANK_W-1:0] : a_key_r.bank;
   assign o_rd_row  = fin_active_r ? fin_slot_r[SLOT_W-1:HALF_BIT+1] : a_key_r.row;
-  assign o_wr_en   = !i_stop && d_valid_r;
-  assign o_wr_bank = d_key_r.bank;
-  assign o_wr_row  = d_key_r.row;
-  assign o_wdata   = d_data_r;
+  assign o_wr_en   = e_valid_r;
+  assign o_wr_bank = e_key_r.bank;
+  assign o_wr_row  = e_key_r.row;
+  assign o_wdata   = e_data_r;
 
   // Note the first point of each voxel by slot
-  assign index_we   = !i_stop && a_valid_r && a_go && a_first_r;
-  assign index_en   = index_we || fin_read;
-  assign index_addr = fin_active_r ? fin_slot_r : a_slot_r;
+  assign index_we   = a_valid_r && a_go && a_first_r;
+  assign index_en   = index_we || wait_valid_r;
+  assign index_addr = fin_active_r ? wait_slot_r : a_slot_r;
 
   ty_ram_sp #(
       .DATA_W(INDEX_W),
@@ -539,20 +627,29 @@ module ty_fps_accum
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_en && o_wr_en |-> o_rd_bank != o_wr_bank);
 
-  // Forwarding: C takes the row from exactly the stages that still hold a newer copy of it
+  // Forwarding: C and D take the row from exactly the stages that still hold a newer copy of it
   a_from_d :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_valid_r |-> c_from_r[0] == (d_valid_r && d_key_r == c_key_r));
+  a_from_e :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_valid_r |-> c_from_r[1] == (e_valid_r && e_key_r == c_key_r));
   a_from_w1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c_valid_r |-> c_from_r[1] == (w1_valid_r && w1_key_r == c_key_r));
+    c_valid_r |-> c_from_r[2] == (w1_valid_r && w1_key_r == c_key_r));
   a_from_w2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c_valid_r |-> c_from_r[2] == (w2_valid_r && w2_key_r == c_key_r));
+    c_valid_r |-> c_from_r[3] == (w2_valid_r && w2_key_r == c_key_r));
+  a_add_from_e :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_valid_r |-> d_from_e_r == (e_valid_r && e_key_r == d_key_r));
 
   a_own_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c_valid_r |-> c_old == (c_first_r ? '0 : c_upper_r ? c_base[STORE_WORD_W-1:ENTRY_W] : c_base[ENTRY_W-1:0]));
+    d_valid_r && !d_first_r |-> d_old == (d_upper_r ? d_base[STORE_WORD_W-1:ENTRY_W] : d_base[ENTRY_W-1:0]));
+  a_first_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_valid_r && c_first_r |=> d_old == ENTRY_W'($past(c_init_r)));
 
   // Phases never overlap
   a_finish_idle :
@@ -584,15 +681,19 @@ module ty_fps_accum
   a_app_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_stop && o_app_valid && !i_app_ready |=> i_stop || (o_app_valid && $stable(o_app)));
-  a_bus_holds :
+  a_hold_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_stop && bus_valid_r && !advance |=> i_stop || ($stable(bus_entry) && $stable(bus_first_index)));
+    bus_to_hold |-> !hold_valid_r || head_take);
+  a_head_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_stop && head_valid && !advance |=> i_stop || (head_valid && $stable(head_entry)
+      && $stable(head_first_index) && $stable(head_last)));
   a_pushed_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     q_valid && advance |-> rec_count < OUT_CNT_W'(OUT_DEPTH) && app_count < OUT_CNT_W'(OUT_DEPTH));
   a_done_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_finish_done |-> !bus_valid_r && !ent_valid_r && !div_valid_r && !div_busy);
+    o_finish_done |-> !wait_valid_r && !head_valid && !ent_valid_r && !div_valid_r && !div_busy);
 `endif
 
 endmodule

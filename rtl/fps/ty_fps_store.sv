@@ -50,6 +50,13 @@ module ty_fps_store
   bank_mask_t                                      acc_wr_hit;
   bank_mask_t                                      acc_busy;
   logic       [STORE_BANK_W-1:0]                   acc_rd_bank_r;
+  logic                                            acc_read_r;
+  logic       [STORE_WORD_W-1:0]                   acc_row;
+  logic       [STORE_WORD_W-1:0]                   acc_rdata_r;
+
+  // Append skid buffer
+  logic                                            skid_valid_r;
+  append_t                                         skid_r;
 
   // Append state
   app_index_t                                      app_index_r;
@@ -62,14 +69,19 @@ module ty_fps_store
   point_t                                          start_point_r;
 
   // Appends of this cycle
+  logic                                            app_in_take;
+  logic                                            app_valid;
+  append_t                                         app;
   logic                                            app_take;
   app_index_t [   APP_LANES-1:0]                   lane_index;
   logic       [   APP_LANES-1:0]                   lane_valid;
+  logic       [   APP_LANES-1:0]                   lane_offered;
   logic       [   APP_LANES-1:0]                   lane_upper;
   logic       [   APP_LANES-1:0][STORE_BANK_W-1:0] lane_bank;
   logic       [   APP_LANES-1:0][ STORE_ROW_W-1:0] lane_row;
   logic       [   APP_LANES-1:0]                   lane_wait;
   app_index_t                                      app_taken;
+  app_index_t                                      index_plus_two;
 
   // Append and flush writes
   bank_mask_t                                      app_wr;
@@ -119,13 +131,27 @@ module ty_fps_store
     end
   end
 
-  // Hold appends while a flush runs, and while either possible write meets the accumulation port.
-  // Ready looks only at the run's position, not at the offered entries, so it never waits on
-  // the appender's valid.
-  assign o_app_ready = i_rst_n && !flush_r && !(|lane_wait);
-  assign app_take = i_app_valid && o_app_ready;
-  assign lane_valid = app_take ? i_app.valid : '0;
+  // Ready comes from registers only. An append whose possible write meets the accumulation port
+  // waits in the skid buffer, which ready then keeps empty of new appends until it is placed.
+  assign o_app_ready = !skid_valid_r && !flush_r;
+  assign app_in_take = i_app_valid && o_app_ready;
+  assign app_valid = skid_valid_r || app_in_take;
+  assign app = skid_valid_r ? skid_r : i_app;
+
+  // Place the append while neither possible write meets the accumulation port. The wait looks
+  // only at the run's position, not at the offered entries.
+  assign app_take = app_valid && !(|lane_wait);
+  assign lane_valid = app_take ? app.valid : '0;
   assign app_taken = app_index_t'(lane_valid[0]) + app_index_t'(lane_valid[1]);
+
+  // An append that waits is placed later with the same entries at the same position, so the
+  // half-row buffer and the first sample can take them at once, without the accumulation port's
+  // wait in their enables
+  assign lane_offered = app_valid ? app.valid : '0;
+
+  // Step the run position to a sum formed from the register alone, so that the late handshake
+  // only selects it
+  assign index_plus_two = app_index_r + app_index_t'(2);
 
   // Write a bank once both halves of its row are known
   always_comb begin
@@ -150,7 +176,7 @@ module ty_fps_store
   always_comb begin
     flush_nxt = flush_r;
     if (flush_r && ((pending_r & ~flush_wr) == '0)) flush_nxt = 1'b0;
-    if (app_take && i_app.last && (pending_nxt != '0)) flush_nxt = 1'b1;
+    if (app_take && app.last && (pending_nxt != '0)) flush_nxt = 1'b1;
   end
 
   // Run position and flush state
@@ -161,17 +187,28 @@ module ty_fps_store
       flush_r     <= 1'b0;
     end else begin
       flush_r <= flush_nxt;
-      if (app_take && i_app.last) app_index_r <= '0;
-      else app_index_r <= app_index_r + app_taken;
+      if (app_take && app.last) app_index_r <= '0;
+      else if (app_taken == app_index_t'(2)) app_index_r <= index_plus_two;
+      else if (app_taken == app_index_t'(1)) app_index_r <= lane_index[1];
       pending_r <= pending_nxt & ~flush_wr;
     end
+  end
+
+  // Keep an append that has to wait
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) skid_valid_r <= 1'b0;
+    else skid_valid_r <= app_valid && (|lane_wait);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!skid_valid_r) skid_r <= i_app;
   end
 
   // Keep the lower halves of the row being filled
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < APP_LANES; k++) begin
-      if (lane_valid[k] && !lane_upper[k]) begin
-        half_row_r[lane_bank[k]] <= i_app.point[k];
+      if (lane_offered[k] && !lane_upper[k]) begin
+        half_row_r[lane_bank[k]] <= app.point[k];
         half_row_addr_r          <= lane_row[k];
       end
     end
@@ -183,8 +220,8 @@ module ty_fps_store
       start_point_r <= '0;
     end else begin
       for (int k = 0; k < APP_LANES; k++) begin
-        if (lane_valid[k] && lane_index[k] == app_index_t'(i_capture_index)) begin
-          start_point_r <= i_app.point[k];
+        if (lane_offered[k] && lane_index[k] == app_index_t'(i_capture_index)) begin
+          start_point_r <= app.point[k];
         end
       end
     end
@@ -201,10 +238,10 @@ module ty_fps_store
         app_word[b]   = {filler_entry(), fresh_entry(half_row_r[b])};
       end else if (lane_bank[0] == STORE_BANK_W'(b)) begin
         app_wr_row[b] = lane_row[0];
-        app_word[b]   = {fresh_entry(i_app.point[0]), fresh_entry(half_row_r[b])};
+        app_word[b]   = {fresh_entry(app.point[0]), fresh_entry(half_row_r[b])};
       end else begin
         app_wr_row[b] = lane_row[1];
-        app_word[b]   = {fresh_entry(i_app.point[1]), fresh_entry(half_row_r[b])};
+        app_word[b]   = {fresh_entry(app.point[1]), fresh_entry(half_row_r[b])};
       end
     end
   end
@@ -243,12 +280,24 @@ module ty_fps_store
     );
   end
 
-  // Return read data
+  // Register the accumulation read's row, because the macros, their read hold and the bank
+  // select together leave too little of the cycle for a port between units
   always_ff @(posedge i_clk) begin
     if (i_acc_rd_en) acc_rd_bank_r <= i_acc_rd_bank;
   end
 
-  assign o_acc_rdata  = bank_rdata[acc_rd_bank_r];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_read_r <= 1'b0;
+    else acc_read_r <= i_acc_rd_en;
+  end
+
+  assign acc_row = bank_rdata[acc_rd_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (acc_read_r) acc_rdata_r <= acc_row;
+  end
+
+  assign o_acc_rdata  = acc_rdata_r;
   assign o_wide_rdata = bank_rdata;
 
 `ifndef SYNTHESIS
@@ -267,11 +316,28 @@ module ty_fps_store
       !(wide_busy && (i_acc_rd_en || i_acc_wr_en)));
   a_wide_not_in_append :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(wide_busy && (flush_r || pending_r != '0 || app_index_r != '0)));
+      !(wide_busy && (flush_r || skid_valid_r || pending_r != '0 || app_index_r != '0)));
 
   // Appends fill from lane 0 and stay in the store
   a_append_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> i_app.valid != 2'b10);
+  a_skid_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      skid_valid_r && (|lane_wait) |=> skid_valid_r && $stable(
+      skid_r
+  ) && $stable(
+      app_index_r
+  ));
+  a_skid_keeps_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      app_in_take && (|lane_wait) |=> skid_valid_r && skid_r == $past(
+      i_app
+  ));
+  a_skid_from_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_valid_r |-> !o_app_ready && !flush_r && $past(
+      app_valid && (|lane_wait)
+  ));
   a_append_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       app_take |-> {1'b0, app_index_r} + (APP_INDEX_W + 1)'(app_taken) <= (APP_INDEX_W + 1)'(
@@ -293,6 +359,18 @@ module ty_fps_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) flush_r |-> app_index_r == '0);
   a_flush_idle_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !o_app_ready);
+
+  // The accumulation read's row is the bank's word of the read two cycles before, and holds
+  a_acc_row_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_read_r |=> o_acc_rdata == $past(
+      acc_row
+  ));
+  a_acc_row_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !acc_read_r && !$isunknown(
+      o_acc_rdata
+  ) |=> $stable(
+      o_acc_rdata
+  ));
 `endif
 
 endmodule

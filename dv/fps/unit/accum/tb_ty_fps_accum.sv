@@ -71,6 +71,7 @@ module tb_ty_fps_accum;
   int errors = 0;
   int rec_ready_pct = 100;
   int reset_edges = 0;
+  bit reset_last = 1'b0;
   bit refused_last = 1'b0;
   bit held_last = 1'b0;
   bit checking = 1'b0;
@@ -320,16 +321,22 @@ module tb_ty_fps_accum;
     refused_last <= rst_n && !stop && pt_valid && !pt_ready;
     held_last <= rst_n && !stop && !pt_ready;
     reset_edges <= rst_n ? 0 : reset_edges + 1;
+    reset_last <= !rst_n && reset_edges > 0;
     if (cycle > WATCHDOG) begin
       $display("FAIL watchdog: %0d cycles", cycle);
       $finish;
     end
 
-    // Nothing moves in reset
+    // Nothing moves in reset. Point ready comes from flops and may be high, but a point taken in
+    // reset must be dropped, so the pipeline is empty when reset ends.
     if (!rst_n && reset_edges > 0
-        && (pt_ready || rec_valid || app_valid || acc_rd_en || acc_wr_en || finish_done)) begin
+        && (rec_valid || app_valid || acc_rd_en || acc_wr_en || finish_done)) begin
       errors++;
       $display("FAIL cycle %0d: output high in reset", cycle);
+    end
+    if (rst_n && reset_last && !acc_idle) begin
+      errors++;
+      $display("FAIL cycle %0d: a point taken in reset is still in the pipeline", cycle);
     end
 
     if (rst_n && !stop) begin
@@ -438,11 +445,24 @@ module tb_ty_fps_accum;
   task automatic reset_block();
     @(negedge clk);
     rst_n = 1'b0;
-    pt_valid = 1'b0;
     finish_start = 1'b0;
     stop = 1'b0;
-    repeat (3) @(negedge clk);
+    offer_in_reset(3);
     rst_n = 1'b1;
+  endtask
+
+  // Offer random points while reset holds, none of which may be kept
+  task automatic offer_in_reset(int cycles);
+    repeat (cycles) begin
+      pt_valid = $urandom_range(1);
+      pt.slot  = SLOT_W'($urandom());
+      pt.first = $urandom_range(1);
+      pt.point = random_point(65536);
+      pt.index = INDEX_W'($urandom());
+      pt.last  = $urandom_range(1);
+      @(negedge clk);
+    end
+    pt_valid = 1'b0;
   endtask
 
   // Drive the stream with gaps of gap_pct; stop_at >= 0 ends it with a stop after that many points
@@ -766,8 +786,7 @@ module tb_ty_fps_accum;
       end
     join_any
     disable fork;
-    pt_valid = 1'b0;
-    repeat (3) @(negedge clk);
+    offer_in_reset(3);
     rst_n = 1'b1;
     ref_clear();
     make_scan(1500, 5);
@@ -790,7 +809,7 @@ module tb_ty_fps_accum;
     rec_expect_q.delete();
     app_expect_q.delete();
     finish_start = 1'b0;
-    repeat (2) @(negedge clk);
+    offer_in_reset(2);
     rst_n = 1'b1;
     ref_clear();
     make_random(1500, 700, 30, 30);

@@ -299,7 +299,8 @@ module tb_ty_fps_lanes;
         @(negedge clk);
         acc_rd_en   = 1'b0;
         acc_rd_bank = STORE_BANK_W'(b + 1);
-        @(posedge clk);
+        // The row reaches the port two cycles after its read
+        @(negedge clk);
         for (int h = 0; h < 2; h++) begin
           int i;
           fps_entry_t entry;
@@ -354,7 +355,7 @@ module tb_ty_fps_lanes;
         other = int'(acc_rd_row) * STORE_BANKS + int'(acc_rd_bank);
         acc_rd_en = 1'b0;
         acc_rd_bank = acc_rd_bank + 1'b1;
-        @(posedge clk);
+        @(negedge clk);
         if (acc_rdata !== image[other]) begin
           bad++;
           if (bad < 5)
