@@ -312,10 +312,9 @@ cycle later, so a word still on the bus then moves to a one-word hold
 register, which the pass empties before the bus. Every read comes with a
 step of the pass, which empties the hold register, so one word is enough. A
 slot is appended at least 20 cycles after its read, so every row that an
-append completes has been read before. With
-both readies high the pass takes V + 22 cycles from ``finish_start`` to
-``finish_done`` in the accumulation testbench (make test-fps-unit, commit
-e0e679e).
+append completes has been read before. With both readies high the pass
+takes V + 23 cycles from ``finish_start`` to ``finish_done`` in the
+accumulation testbench (make test-fps-unit, commit c216961).
 
 The outputs of the unit come from registers, or from logic of registers
 only. A stop clears the stage registers and the FIFOs at the edge, so its
@@ -342,9 +341,12 @@ accumulation port uses in that cycle waits in the skid buffer, and ready is
 low in the next cycle, so you can drive both ports in the finish pass and
 the accumulation port always wins. The write word of each bank is formed
 from the position of the append run alone, which keeps the accumulation
-port's bank decode off the macros' data pins. The store captures the point
-of entry ``capture_index`` as the entry is placed, so the lanes can use it
-from the next cycle.
+port's bank decode off the macros' data pins. A waiting append is placed
+later with the same entries at the same position, so the half-row buffer
+and the first sample take its entries as they arrive, and the accumulation
+port's wait reaches only the bank writes and the run state. The store
+captures the point of entry ``capture_index`` in this way, so the lanes can
+use it from the next cycle.
 
 Append ready can be high in reset. An append taken in reset is dropped,
 because the run position, the half-row state and the skid buffer are reset
