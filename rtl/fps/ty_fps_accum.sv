@@ -149,7 +149,7 @@ module ty_fps_accum
   word_t                    d_row_new;
 
   // Take a point whenever A moves on. Ready comes from registers only, so it can be high in
-  // reset and low in the first cycle of a stop; the stage valids drop any point taken then.
+  // reset and low in the first cycle of a stop. The stage valids drop a point taken then.
   assign pt_take    = i_pt_valid && o_pt_ready;
   assign o_pt_ready = !a_valid_r || a_go;
 

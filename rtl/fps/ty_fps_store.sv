@@ -132,7 +132,7 @@ module ty_fps_store
   end
 
   // Ready comes from registers only. An append whose possible write meets the accumulation port
-  // waits in the skid buffer, which ready then keeps empty of new appends until it is placed.
+  // waits in the skid buffer, and ready stays low until it is placed.
   assign o_app_ready = !skid_valid_r && !flush_r;
   assign app_in_take = i_app_valid && o_app_ready;
   assign app_valid = skid_valid_r || app_in_take;
