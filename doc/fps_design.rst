@@ -35,9 +35,15 @@ Unit interfaces
 
 Every stream between units is a valid/ready handshake, and a transfer takes
 place in a cycle in which both are high. ``stop`` is high from the cycle in
-which a job enters ``DRAIN`` until it leaves it. While ``stop`` is high every
-unit drops its stream inputs (taking them with ready high), issues nothing,
-and returns to idle. The job configuration ``job`` (``job_t``) is static
+which a job enters ``DRAIN`` until it leaves it. Every unit acts on ``stop``
+at the clock edge. In the first cycle of ``stop`` a unit may still offer a
+point or record, or make a store access, that it had prepared. A point or
+record taken in that cycle is dropped by its receiver, and a store access is
+harmless, because the store is rewritten before it is read. An AR or AW whose
+valid rose before the stop is completed, because AXI does not let a valid
+fall before its handshake, and the drain collects its responses. From the
+next cycle until ``stop`` falls every unit drops its stream inputs (taking
+them with ready high), issues nothing, and returns to idle. The job configuration ``job`` (``job_t``) is static
 while ``BUSY`` is 1, because the registers refuse writes to it, so units read
 their fields from it directly.
 

@@ -135,8 +135,9 @@ module ty_fps_wr
   assign accept = buf_ready && !last_waiting_r;
   assign buf_push = in_valid && accept && !dropping;
 
-  // The readies come from flops. A stop opens them a cycle later, because no source offers a
-  // record in the cycle of a stop. A record taken in reset is lost with the buffer.
+  // The readies come from flops and a stop opens them a cycle later. A record offered in the
+  // cycle of a stop is dropped whether or not it is taken, because its source clears it at the
+  // same edge. A record taken in reset is lost with the buffer.
   assign o_vrec_ready = drop_r || accept;
   assign o_srec_ready = drop_r || accept;
 
