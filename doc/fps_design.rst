@@ -320,7 +320,7 @@ step of the pass, which empties the hold register, so one word is enough. A
 slot is appended at least 20 cycles after its read, so every row that an
 append completes has been read before. With both readies high the pass
 takes V + 23 cycles from ``finish_start`` to ``finish_done`` in the
-accumulation testbench (make test-fps-unit, commit c216961).
+accumulation testbench (make test-fps-unit, commit ce7679d).
 
 The outputs of the unit come from registers, or from logic of registers
 only. A stop clears the stage registers and the FIFOs at the edge, so its

@@ -436,8 +436,10 @@ Timing
 Both units were synthesized alone at the slow corner with ``make synth
 UNIT=ty_lhr_hist`` and ``make synth UNIT=ty_lhr_ingest``, with the port
 budgets of 1,302 ps (Synthesis and layout, Constraints). The figures below
-were recorded at commit cc8032b. Neither unit has a combinational path from
-an input to an output.
+were recorded at commit 85c66cd. Neither unit has a combinational path from
+a data input to an output. Ingest's ``o_evt_ready`` is ``i_rst_n`` itself, as
+the interface specification requires, so the layout times it as a path from
+an input straight to an output (README, Known issues).
 
 .. list-table:: Slow corner, 2,604 ps period
    :header-rows: 1
