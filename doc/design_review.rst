@@ -827,3 +827,151 @@ short script that is not part of the project.
        reports that no lookup or insert is in flight, and drop every insert
        that ``stop`` catches before its write.
      - reset_voxel, abort_read, read_error, voxel_full, random_plans
+
+Registered unit outputs
+-----------------------
+
+Every combinational path from an input to an output of a unit is being
+removed, because each unit is laid out alone with port budgets of 1,302 ps
+in and out at a period of 2,604 ps. The descriptions of the changed units
+were worked through by one reviewer who had only the requirements, the
+interface specifications and the descriptions: the memory masters and
+command processor of Tychy-PTA (design description at commit b32fb89), the
+Tychy-LHR units (2a3741c), and the Tychy-FPS registers, control, reader and
+writer (c61e229), accumulation and point store (e50b489), and voxel pass and
+lanes (acdc3c2). Concrete cases were stepped cycle by cycle and the rate and
+latency bounds recomputed by hand. No RTL, testbench or test list was read
+and nothing was run, so every row below still needs its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 12 25 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RB-01
+     - Tychy-LHR, first cycle after reset. The register port takes a write
+       that sets ``ENABLE`` in that cycle, which the specification makes an
+       ordinary cycle. Ingest starts the clear pass in it, but
+       ``o_clearing`` is now set only from the cycle after a start, and the
+       registers add only their own ``start`` pulse, which a reset does not
+       give. Nothing else is busy, so ``BUSY`` reads 0 and the write is
+       performed with OKAY instead of SLVERR, and a read of ``STATUS`` in
+       that cycle returns ``CLEARING`` and ``BUSY`` as 0 while the clear
+       pass runs.
+     - Unclear description (allows a wrong response)
+     - Reset the clearing flag of ingest to 1, so that ``o_clearing`` is
+       high from the first cycle after reset, and say so in the
+       description.
+     - Not yet written: a top-level Tychy-LHR test that writes ``ENABLE``
+       in the first cycle after reset and expects SLVERR, and one that
+       reads ``STATUS`` there.
+   * - RB-02
+     - Reset-gated port outputs in layout. ``o_evt_ready`` of
+       ``ty_lhr_ingest`` is ``i_rst_n``, and from clock tree synthesis on
+       the reset is timed with the data budgets. The path then needs
+       1,302 ps in plus 1,302 ps out plus its gate and wires, more than the
+       period. Every AXI valid and ready output and ``o_irq`` gated with the
+       reset has the same path, in the unit that drives it (``ty_cmd`` and
+       both masters, ``ty_lhr_regs`` and ``ty_lhr_wr``, ``ty_fps_regs``,
+       ``ty_fps_rd`` and ``ty_fps_wr``). The Tychy-LHR timing paragraph also
+       says that neither unit has a path from an input to an output, which
+       is wrong for ingest.
+     - Timing failure
+     - Keep the gating, which the interface specifications require, give
+       these reset-to-output paths a timing exception with its reason in
+       the constraints, and correct the sentence.
+     - ``make pnr`` of every unit that drives a block port, whose report
+       must list these paths under the exception and no other path from an
+       input to an output.
+   * - RB-03
+     - Tychy-FPS, ``START`` in the cycle in which ``BUSY`` falls. A
+       ``START`` write with ``STRIDE`` 12 is taken in cycle W. Control
+       fails the check in W + 1 and ``job_end`` brings ``BAD_JOB`` in W + 2,
+       where ``BUSY`` reads 0. The next write, a valid ``START``, is taken
+       in W + 2, the first cycle after the first write's B. At the end of
+       W + 2 the registers store the outcome and the ``START`` clears
+       ``ERROR``, ``ABORTED``, the results and the counters, and the
+       description gives no order. If the store wins, ``STATUS.ERROR``
+       reads ``BAD_JOB`` while the second job runs. The same holds after
+       any job that ends with an error, an abort or results.
+     - Unclear description (allows a wrong status)
+     - State that a ``START`` taken in the cycle in which ``BUSY`` falls
+       wins over the stored outcome for ``ERROR``, ``ABORTED``, the result
+       registers and the counters, while ``IRQ_STATUS`` still takes the
+       outcome.
+     - Not yet written: a top-level Tychy-FPS test with a ``BAD_JOB`` and
+       a valid ``START`` back to back, and one after an aborted job, each
+       reading ``STATUS`` and the results during the second job.
+   * - RB-04
+     - Tychy-FPS, first cycle of a drain. An ``ABORT`` write is taken in
+       cycle W, and ``stop`` and ``PHASE`` = ``DRAIN`` start in W + 2.
+       ``arvalid`` of the reader comes from a flop loaded at the end of
+       W + 1 without the stop, so a new AR can be presented and taken in
+       W + 2, and in ``FINISH`` the writer can present a new AW in the same
+       way. The specification says that a job in ``DRAIN`` issues no new AR
+       or AW. The unit interface section still says that every unit issues
+       nothing while ``stop`` is high, and the writer says that the
+       producers offer nothing in the stop cycle, while the voxel pass,
+       the accumulation unit and the lanes say that they may. If the reader
+       does not count that AR as outstanding, the drain ends before its
+       beats return and they land in the next job. If the writer drops the
+       records of that AW, no W beat follows it and the drain never ends.
+     - Specification mismatch (allows data corruption or a hang)
+     - Let the specification allow an AR or AW presented in the first
+       cycle of ``DRAIN``, state that the reader and the writer count a
+       burst taken in that cycle as issued, and make the unit interface
+       and writer text match the first stop cycle.
+     - Not yet written: top-level Tychy-FPS abort tests timed so that an
+       AR, and in another run an AW, starts in the first drain cycle,
+       followed by a job that checks its points and records.
+   * - RB-05
+     - Tychy-FPS finish pass figure. The store's new read register costs
+       the finish pass one cycle by the description's own account, and the
+       distance from a read to its append grows from 19 to 20 cycles, but
+       V + 22 cycles is still given from the accumulation testbench at
+       commit e0e679e, which predates the register.
+     - Stale figure
+     - Measure the pass again at the new commit and give that figure
+       (V + 23 is expected) with the commit.
+     - ``make test-fps-unit`` (accumulation testbench).
+
+No fault was found in the client slots and flush of the Tychy-PTA memory
+masters. The cases worked were several clients handing over in one cycle
+with the write buffer full, a request that loses the grant and is served
+the next cycle, a read and a write request taken in the first flush cycle,
+an R beat in the cycle before the flush, the status write right after a
+flush, ``ST_DRAIN`` with a write request still in its slot, and the first
+cycle after reset.
+
+Apart from RB-01 and RB-02, no fault was found in the Tychy-LHR changes. The
+cases worked were a metadata handshake in the cycle in which a halt rises
+and in the stop cycle, a pass that starts in the stop cycle, a start two
+cycles after a stop, the last saturating increment of a column against the
+copied flags, the ranging notes across a stop and a halt, and the bound of
+4,160 cycles from a COLUMN beat to a FREE buffer. With the peak lanes'
+17-cycle threshold start and the two added cycles of the registered offer,
+the buffer is FREE about 4,105 cycles after the beat, and the peak lanes
+are ready for the next column about 24 cycles before it closes when columns
+are 4,160 cycles apart.
+
+Apart from RB-03 and RB-04, no fault was found in the Tychy-FPS registers,
+control and reader. The cases worked were an ``ABORT`` reaching control in
+the cycle in which the job would end as done and in the first cycle of an
+error's drain, a W1C write in the cycle in which ``BUSY`` falls and in the
+cycle before, a ``BAD_JOB`` against the limit of four busy cycles, and the
+credit loop of the reader with its pair register, which needs about 70
+cycles at a memory latency of 64 against 128 credits.
+
+Apart from RB-05, no fault was found in the five-stage accumulation, the
+point store and the voxel pass and lanes. The cases worked were runs of one
+to five points on one row or row pair, rows that repeat one to five points
+apart with other rows between, a stall in stage A beside a write of the same
+bank in stage E, a finish pass that stops with words on both memory outputs
+and restarts for one step, appends that wait for a bank in the finish pass,
+the last append against the flush of the half rows, the edge exponent
+register against the earliest first point, and a point, a lanes write-back
+and a record offered in the first cycle of a stop.
