@@ -841,7 +841,8 @@ Tychy-LHR units (2a3741c), and the Tychy-FPS registers, control, reader and
 writer (c61e229), accumulation and point store (e50b489), and voxel pass and
 lanes (acdc3c2). Concrete cases were stepped cycle by cycle and the rate and
 latency bounds recomputed by hand. No RTL, testbench or test list was read
-and nothing was run, so every row below still needs its test.
+and nothing was run. The fix column gives what was then found in the RTL or
+done.
 
 .. list-table::
    :header-rows: 1
@@ -863,12 +864,12 @@ and nothing was run, so every row below still needs its test.
        that cycle returns ``CLEARING`` and ``BUSY`` as 0 while the clear
        pass runs.
      - Unclear description (allows a wrong response)
-     - Reset the clearing flag of ingest to 1, so that ``o_clearing`` is
-       high from the first cycle after reset, and say so in the
-       description.
-     - Not yet written: a top-level Tychy-LHR test that writes ``ENABLE``
-       in the first cycle after reset and expects SLVERR, and one that
-       reads ``STATUS`` there.
+     - None in the RTL, whose reset already sets ingest's clearing flag, so
+       ``CLEARING`` and ``BUSY`` read 1 from the first cycle after reset.
+       The description now says so.
+     - clear_length, which reads ``STATUS`` back to back from the first
+       cycle after each of three resets. No test writes ``ENABLE`` in that
+       cycle.
    * - RB-02
      - Reset-gated port outputs in layout. ``o_evt_ready`` of
        ``ty_lhr_ingest`` is ``i_rst_n``, and from clock tree synthesis on
@@ -881,12 +882,12 @@ and nothing was run, so every row below still needs its test.
        says that neither unit has a path from an input to an output, which
        is wrong for ingest.
      - Timing failure
-     - Keep the gating, which the interface specifications require, give
-       these reset-to-output paths a timing exception with its reason in
-       the constraints, and correct the sentence.
-     - ``make pnr`` of every unit that drives a block port, whose report
-       must list these paths under the exception and no other path from an
-       input to an output.
+     - The gating stays, because the interface specifications require it,
+       and no timing exception or other reset budget is added, so these
+       paths miss in layout and are listed in the README's known issues.
+       The sentence on ingest was corrected.
+     - ``make pnr``, which lists these paths, and no other path from an
+       input to an output, for the nine units that drive a block port
    * - RB-03
      - Tychy-FPS, ``START`` in the cycle in which ``BUSY`` falls. A
        ``START`` write with ``STRIDE`` 12 is taken in cycle W. Control
@@ -899,13 +900,14 @@ and nothing was run, so every row below still needs its test.
        reads ``BAD_JOB`` while the second job runs. The same holds after
        any job that ends with an error, an abort or results.
      - Unclear description (allows a wrong status)
-     - State that a ``START`` taken in the cycle in which ``BUSY`` falls
-       wins over the stored outcome for ``ERROR``, ``ABORTED``, the result
-       registers and the counters, while ``IRQ_STATUS`` still takes the
-       outcome.
-     - Not yet written: a top-level Tychy-FPS test with a ``BAD_JOB`` and
-       a valid ``START`` back to back, and one after an aborted job, each
-       reading ``STATUS`` and the results during the second job.
+     - None in the RTL. The registers store the outcome at the end of the
+       cycle in which ``BUSY`` falls, and a ``START`` taken in that cycle
+       clears ``ERROR``, ``ABORTED``, the results and the counters at the
+       end of the next one, before the port can answer a read, because it
+       owes the write's B response in that cycle. ``IRQ_STATUS`` keeps the
+       outcome. An assertion in ``ty_fps_regs`` checks that the end of a
+       job never meets a pending ``START``.
+     - No test times a ``START`` into the cycle in which ``BUSY`` falls
    * - RB-04
      - Tychy-FPS, first cycle of a drain. An ``ABORT`` write is taken in
        cycle W, and ``stop`` and ``PHASE`` = ``DRAIN`` start in W + 2.
@@ -921,13 +923,16 @@ and nothing was run, so every row below still needs its test.
        beats return and they land in the next job. If the writer drops the
        records of that AW, no W beat follows it and the drain never ends.
      - Specification mismatch (allows data corruption or a hang)
-     - Let the specification allow an AR or AW presented in the first
-       cycle of ``DRAIN``, state that the reader and the writer count a
-       burst taken in that cycle as issued, and make the unit interface
-       and writer text match the first stop cycle.
-     - Not yet written: top-level Tychy-FPS abort tests timed so that an
-       AR, and in another run an AW, starts in the first drain cycle,
-       followed by a job that checks its points and records.
+     - None in the RTL. The reader and the writer raise ``ARVALID`` and
+       ``AWVALID`` only while ``stop`` is low, count a burst as outstanding
+       when its valid rises, and keep the valid until its handshake, as AXI
+       requires, so a valid that rose before the drain completes in it and
+       the drain collects its responses. A record offered in the first stop
+       cycle is dropped by the writer whether or not it is taken, and the
+       AW of a burst is raised only once its records are buffered. The unit
+       interface text and the writer's comment now say this.
+     - The port check of the Tychy-FPS testbench that no AR or AW is
+       raised once ``STATUS`` has shown ``DRAIN``, abort_* and reset_random
    * - RB-05
      - Tychy-FPS finish pass figure. The store's new read register costs
        the finish pass one cycle by the description's own account, and the
@@ -935,8 +940,7 @@ and nothing was run, so every row below still needs its test.
        V + 22 cycles is still given from the accumulation testbench at
        commit e0e679e, which predates the register.
      - Stale figure
-     - Measure the pass again at the new commit and give that figure
-       (V + 23 is expected) with the commit.
+     - The description gives V + 23 cycles, measured at the new pipeline.
      - ``make test-fps-unit`` (accumulation testbench).
 
 No fault was found in the client slots and flush of the Tychy-PTA memory
