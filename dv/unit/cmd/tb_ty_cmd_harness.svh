@@ -244,6 +244,9 @@ endtask
 // Give the verdict and end the run
 task automatic end_test();
   repeat (10) @(posedge i_clk);
+  $display("%s: status word 28 checked against the ports on %0d status writes", TB_NAME,
+           status_timing_checks);
+  if (status_timing_checks == 0) fail("no status write checked for word 28");
   if (errors == 0) $display("%s: PASS", TB_NAME);
   else $error("%s: FAIL with %0d errors", TB_NAME, errors);
   $finish;
@@ -320,6 +323,49 @@ always @(posedge i_clk) begin
     void'(b_due_q.pop_front());
     void'(b_id_q.pop_front());
     void'(b_resp_q.pop_front());
+  end
+end
+
+// ---------------------------------------------------------------- status word 28 at the ports
+// Word 28 must be the cycles from the rise of the descriptor fetch's ARVALID to the rise of the
+// status write's AWVALID, minus 3. Only the command processor reads here, so every AR is a
+// descriptor fetch, and the status write is the only write with ID 0.
+logic        arvalid_d = 1'b0;
+logic        awvalid_d = 1'b0;
+int unsigned fetch_rise = 0;
+bit          fetch_seen = 1'b0;
+int          status_expect_q[$];
+int unsigned status_timing_checks = 0;
+
+always @(posedge i_clk) begin
+  arvalid_d <= arvalid && i_rst_n;
+  awvalid_d <= awvalid_m && i_rst_n;
+  if (!i_rst_n) begin
+    fetch_seen = 1'b0;
+    status_expect_q.delete();
+  end else begin
+    if (arvalid && !arvalid_d) begin
+      fetch_rise = cycle;
+      fetch_seen = 1'b1;
+    end
+    if (awvalid_m && !awvalid_d) begin
+      status_expect_q.push_back((awid == AXI_ID_W'(WR_STATUS) && fetch_seen) ?
+                                int'(cycle - fetch_rise) - 3 : -1);
+      if (awid == AXI_ID_W'(WR_STATUS)) fetch_seen = 1'b0;
+    end
+    if (wvalid_m && wlast_m) begin
+      if (status_expect_q.size() == 0) begin
+        fail("W beat without an AW rise");
+      end else begin
+        if (status_expect_q[0] >= 0) begin
+          status_timing_checks++;
+          if (wdata_m[159:128] != 32'(status_expect_q[0]))
+            fail($sformatf("status word 28 is %0d, ARVALID to AWVALID minus 3 is %0d",
+                           wdata_m[159:128], status_expect_q[0]));
+        end
+        void'(status_expect_q.pop_front());
+      end
+    end
   end
 end
 
