@@ -112,11 +112,13 @@ module fv_axi_rd
            13'(offset) + (13'(len) + 1'b1) * 13'(AXI_BEAT_BYTES) <= 13'(PAGE_4K);
   endfunction
 
-  // Handshakes seen at the ports
+  // Handshakes seen at the ports. Several clients can hand over a request in one cycle, and
+  // only the client that owns the watched ID can hand over a request on it.
   logic [RD_CLIENTS-1:0] accept;
-  logic                  accept_any;
-  logic [CLIENT_W-1:0]   accept_client;
-  logic [AXI_ID_W-1:0]   accept_id;
+  logic [CNT_W-1:0]      accept_count;
+  logic [RD_CLIENTS-1:0] watch_owner;
+  logic [CLIENT_W-1:0]   watch_client;
+  logic                  accept_watch;
   logic                  ar_fire;
   logic                  r_last;
   logic                  r_watch;
@@ -127,15 +129,15 @@ module fv_axi_rd
   assign r_watch = i_rvalid && i_rid == i_watch_id;
 
   always_comb begin
-    accept_any    = 1'b0;
-    accept_client = '0;
+    accept_count = '0;
+    watch_client = '0;
+    watch_owner  = owner_of(i_watch_id);
     for (int c = 0; c < RD_CLIENTS; c++) begin
-      if (accept[c]) begin
-        accept_any    = 1'b1;
-        accept_client = CLIENT_W'(c);
-      end
+      accept_count += CNT_W'(accept[c]);
+      if (watch_owner[c]) watch_client = CLIENT_W'(c);
     end
-    accept_id = id_of(int'(accept_client), i_req[accept_client].sub_id);
+    accept_watch = accept[watch_client] &&
+                   id_of(int'(watch_client), i_req[watch_client].sub_id) == i_watch_id;
   end
 
   // Bursts accepted and waiting for their AR, and bursts open on the bus, in all and for the
@@ -155,16 +157,17 @@ module fv_axi_rd
       pend_watch_r <= '0;
       open_watch_r <= '0;
     end else begin
-      pend_r       <= pend_r + CNT_W'(accept_any) - CNT_W'(ar_fire);
+      pend_r       <= pend_r + accept_count - CNT_W'(ar_fire);
       open_r       <= open_r + CNT_W'(ar_fire) - CNT_W'(r_last);
-      pend_watch_r <= pend_watch_r + CNT_W'(accept_any && accept_id == i_watch_id)
+      pend_watch_r <= pend_watch_r + CNT_W'(accept_watch)
                     - CNT_W'(ar_fire && arid == i_watch_id);
       open_watch_r <= open_watch_r + CNT_W'(ar_fire && arid == i_watch_id)
                     - CNT_W'(r_watch && i_rlast);
     end
   end
 
-  // Follow one burst of the watched ID, picked freely at acceptance
+  // Follow one burst of the watched ID, picked freely at acceptance. Bursts of one ID leave on
+  // AR in the order they were handed over, so the count ahead is of the watched ID alone.
   track_e                t_state_r;
   logic [CLIENT_W-1:0]   t_client_r;
   logic [RD_SUBID_W-1:0] t_sub_r;
@@ -177,8 +180,8 @@ module fv_axi_rd
   logic                  ar_ours;
   logic                  r_ours;
 
-  assign t_start = t_state_r == T_IDLE && accept_any && accept_id == i_watch_id && i_pick;
-  assign ar_ours = t_state_r == T_QUEUED && ar_fire && t_ar_ahead_r == '0;
+  assign t_start = t_state_r == T_IDLE && accept_watch && i_pick;
+  assign ar_ours = t_state_r == T_QUEUED && ar_fire && arid == i_watch_id && t_ar_ahead_r == '0;
   assign r_ours  = t_state_r != T_IDLE && r_watch && t_r_ahead_r == '0;
 
   always_ff @(posedge i_clk) begin
@@ -189,17 +192,19 @@ module fv_axi_rd
         T_IDLE: begin
           if (t_start) begin
             t_state_r    <= T_QUEUED;
-            t_client_r   <= accept_client;
-            t_sub_r      <= i_req[accept_client].sub_id;
-            t_addr_r     <= i_req[accept_client].addr;
-            t_len_r      <= i_req[accept_client].len;
-            t_ar_ahead_r <= pend_r - CNT_W'(ar_fire);
+            t_client_r   <= watch_client;
+            t_sub_r      <= i_req[watch_client].sub_id;
+            t_addr_r     <= i_req[watch_client].addr;
+            t_len_r      <= i_req[watch_client].len;
+            t_ar_ahead_r <= pend_watch_r - CNT_W'(ar_fire && arid == i_watch_id);
             t_r_ahead_r  <= pend_watch_r + open_watch_r - CNT_W'(r_watch && i_rlast);
             t_index_r    <= '0;
           end
         end
         T_QUEUED, T_OPEN: begin
-          if (ar_fire && t_ar_ahead_r != '0) t_ar_ahead_r <= t_ar_ahead_r - 1'b1;
+          if (ar_fire && arid == i_watch_id && t_ar_ahead_r != '0) begin
+            t_ar_ahead_r <= t_ar_ahead_r - 1'b1;
+          end
           if (ar_ours) t_state_r <= T_OPEN;
           if (r_watch && i_rlast && t_r_ahead_r != '0) t_r_ahead_r <= t_r_ahead_r - 1'b1;
           if (r_ours) begin
@@ -223,7 +228,8 @@ module fv_axi_rd
                       (c == RD_FILL || i_req[c].sub_id == '0)));
   end
   f_req_limit :
-  assume property (@(posedge i_clk) !i_rst_n || live < (CNT_W + 1)'(LIMIT) || i_req_valid == '0);
+  assume property (@(posedge i_clk) !i_rst_n || live <= (CNT_W + 1)'(LIMIT - RD_CLIENTS) ||
+                   i_req_valid == '0);
 
   // Return beats only for open bursts on issued IDs. The watched ID returns its bursts in
   // order, so the tracked burst ends exactly on its last beat.
@@ -265,14 +271,13 @@ module fv_axi_rd
   assign ours_routed = o_beat_valid == (RD_CLIENTS'(1) << t_client_r) && o_beat.sub_id == t_sub_r;
 
   p_route :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   o_beat_valid == ((due_r && !i_flush) ? due_owner_r : '0));
+  assert property (@(posedge i_clk) !i_rst_n || o_beat_valid == (due_r ? due_owner_r : '0));
   p_beat :
   assert property (@(posedge i_clk) !i_rst_n || o_beat_valid == '0 ||
                    (o_beat.sub_id == due_sub_r && o_beat.data == due_data_r &&
                     o_beat.last == due_last_r && o_beat.err == due_err_r));
   p_ours_routed :
-  assert property (@(posedge i_clk) !i_rst_n || !due_ours_r || i_flush || ours_routed);
+  assert property (@(posedge i_clk) !i_rst_n || !due_ours_r || ours_routed);
   p_ours_after_ar :
   assert property (@(posedge i_clk) !i_rst_n || !r_ours || t_state_r == T_OPEN);
   p_ar_ours :
@@ -295,14 +300,20 @@ module fv_axi_rd
   assert property (@(posedge i_clk) !i_rst_n || pend_r == '0 || arvalid);
   p_idle :
   assert property (@(posedge i_clk) !i_rst_n || o_idle == (live == '0));
-  p_one_grant :
-  assert property (@(posedge i_clk) !i_rst_n || (o_req_ready & (o_req_ready - 1'b1)) == '0);
+  p_one_issue :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.issued & (u_dut.issued - 1'b1)) == '0);
+  p_ready_after_flush :
+  assert property (@(posedge i_clk) !past_valid || !i_rst_n || !$past(i_flush) ||
+                   o_req_ready == '0);
+  p_held_not_ready :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.held_r & o_req_ready) == '0);
   p_ready_low :
-  assert property (@(posedge i_clk) i_rst_n || (!arvalid && !rready && o_req_ready == '0 &&
-                                                 o_beat_valid == '0));
+  assert property (@(posedge i_clk) i_rst_n || (!arvalid && !rready &&
+                                                 (!past_valid || $past(i_rst_n) ||
+                                                  (o_req_ready == '0 && o_beat_valid == '0))));
 
-  // Invariants that make the proof inductive: the unit's counter and AR slice against the
-  // harness counts, and the tracked burst's place in the slice and on the bus
+  // Invariants that make the proof inductive: the unit's counter, client slots and AR slice
+  // against the harness counts, and the tracked burst's place in a slot, the slice or on the bus
   logic                out_valid;
   logic                skid_valid;
   logic [AXI_ID_W-1:0] out_id;
@@ -311,6 +322,10 @@ module fv_axi_rd
   logic                skid_ours;
   logic [CNT_W-1:0]    slice_count;
   logic [CNT_W-1:0]    slice_watch;
+  logic [CNT_W-1:0]    held_count;
+  logic [CNT_W-1:0]    held_watch;
+  logic                held_legal;
+  logic                held_ours;
   logic                track_ok;
 
   assign out_valid   = u_dut.u_ar_slice.out_valid_r;
@@ -324,6 +339,25 @@ module fv_axi_rd
   assign slice_count = CNT_W'(out_valid) + CNT_W'(skid_valid);
   assign slice_watch = CNT_W'(out_valid && out_id == i_watch_id) +
                        CNT_W'(skid_valid && skid_id == i_watch_id);
+  assign held_ours   = u_dut.held_r[t_client_r] &&
+                       u_dut.held_ar_r[t_client_r] == {id_of(int'(t_client_r), t_sub_r),
+                                                       t_addr_r, t_len_r};
+
+  // Each slot holds a legal burst on an ID of its own client
+  always_comb begin
+    held_count = '0;
+    held_watch = '0;
+    held_legal = 1'b1;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (u_dut.held_r[c]) begin
+        held_count += 1'b1;
+        held_watch += CNT_W'(u_dut.held_ar_r[c].id == i_watch_id);
+        held_legal = held_legal && ar_legal(u_dut.held_ar_r[c]) &&
+                     owner_of(u_dut.held_ar_r[c].id) == (RD_CLIENTS'(1) << c) &&
+                     (c == RD_FILL || u_dut.held_ar_r[c].id == AXI_ID_W'(c));
+      end
+    end
+  end
 
   logic t_named;
 
@@ -335,10 +369,11 @@ module fv_axi_rd
     unique case (t_state_r)
       T_IDLE:   track_ok = 1'b1;
       T_QUEUED: track_ok = t_index_r == '0 && t_named &&
-                           ((t_ar_ahead_r == '0 && out_valid && out_ours &&
-                             t_r_ahead_r == open_watch_r) ||
-                            (t_ar_ahead_r == CNT_W'(1) && skid_valid && skid_ours &&
-                             t_r_ahead_r == open_watch_r + CNT_W'(out_id == i_watch_id)));
+                           t_r_ahead_r == open_watch_r + t_ar_ahead_r &&
+                           ((t_ar_ahead_r == '0 && out_valid && out_ours) ||
+                            (t_ar_ahead_r == CNT_W'(out_valid && out_id == i_watch_id) &&
+                             skid_valid && skid_ours) ||
+                            (t_ar_ahead_r == slice_watch && held_ours));
       T_OPEN:   track_ok = t_index_r <= t_len_r && t_r_ahead_r < open_watch_r && t_named;
       default:  track_ok = 1'b0;
     endcase
@@ -346,14 +381,15 @@ module fv_axi_rd
 
   h_counts :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   ((CNT_W + 1)'(u_dut.outstanding_r) == live && live <= (CNT_W + 1)'(LIMIT) &&
-                    u_dut.idle_r == (live == '0) && slice_count == pend_r &&
-                    slice_watch == pend_watch_r && open_watch_r <= open_r &&
-                    (!skid_valid || out_valid)));
+                   ((CNT_W + 1)'(u_dut.outstanding_r) + (CNT_W + 1)'(held_count) == live &&
+                    live <= (CNT_W + 1)'(LIMIT) &&
+                    u_dut.idle_r == (live == '0) && slice_count + held_count == pend_r &&
+                    slice_watch + held_watch == pend_watch_r && open_watch_r <= open_r &&
+                    (!skid_valid || out_valid) && (held_count == '0 || out_valid)));
   h_slice_legal :
   assert property (@(posedge i_clk) !i_rst_n ||
                    ((!out_valid || ar_legal(u_dut.u_ar_slice.out_data_r)) &&
-                    (!skid_valid || ar_legal(u_dut.u_ar_slice.skid_data_r))));
+                    (!skid_valid || ar_legal(u_dut.u_ar_slice.skid_data_r)) && held_legal));
   h_track :
   assert property (@(posedge i_clk) !i_rst_n || track_ok);
   h_due :
@@ -364,14 +400,13 @@ module fv_axi_rd
   // The same properties as concurrent assertions
   s_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_beat_valid == ((due_r && !i_flush) ? due_owner_r : '0));
+    o_beat_valid == (due_r ? due_owner_r : '0));
   s_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_beat_valid != '0 |-> o_beat.sub_id == due_sub_r && o_beat.data == due_data_r &&
                            o_beat.last == due_last_r && o_beat.err == due_err_r);
   s_ours_routed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_ours && !i_flush |=> i_flush || ours_routed);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_ours && !i_flush |=> ours_routed);
   s_ours_after_ar :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_ours |-> t_state_r == T_OPEN);
   s_ar_ours :
@@ -392,25 +427,32 @@ module fv_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r != '0 |-> arvalid);
   s_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle == (live == '0));
-  s_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready));
+  s_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(u_dut.issued));
+  s_ready_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> o_req_ready == '0);
+  s_held_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (u_dut.held_r & o_req_ready) == '0);
   s_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (CNT_W + 1)'(u_dut.outstanding_r) == live && live <= (CNT_W + 1)'(LIMIT) && u_dut.idle_r == (live == '0) &&
-    slice_count == pend_r && slice_watch == pend_watch_r && open_watch_r <= open_r &&
-    (!skid_valid || out_valid));
+    (CNT_W + 1)'(u_dut.outstanding_r) + (CNT_W + 1)'(held_count) == live &&
+    live <= (CNT_W + 1)'(LIMIT) && u_dut.idle_r == (live == '0) &&
+    slice_count + held_count == pend_r && slice_watch + held_watch == pend_watch_r &&
+    open_watch_r <= open_r && (!skid_valid || out_valid) && (held_count == '0 || out_valid));
   s_slice_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!out_valid || ar_legal(u_dut.u_ar_slice.out_data_r)) &&
-    (!skid_valid || ar_legal(u_dut.u_ar_slice.skid_data_r)));
+    (!skid_valid || ar_legal(u_dut.u_ar_slice.skid_data_r)) && held_legal);
   s_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
   s_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     due_ours_r |-> due_r && due_owner_r == (RD_CLIENTS'(1) << t_client_r) && due_sub_r == t_sub_r);
   s_ready_low :
-  assert property (@(posedge i_clk)
-    !i_rst_n |-> !arvalid && !rready && o_req_ready == '0 && o_beat_valid == '0);
+  assert property (@(posedge i_clk) !i_rst_n |-> !arvalid && !rready);
+  s_client_low :
+  assert property (@(posedge i_clk) !i_rst_n |=> i_rst_n || (o_req_ready == '0 &&
+                                                            o_beat_valid == '0));
 `endif
 
 endmodule

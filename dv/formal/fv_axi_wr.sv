@@ -16,6 +16,7 @@ module fv_axi_wr
   input logic     [AXI_ID_W-1:0]        i_bid,
   input logic     [1:0]                 i_bresp,
   input logic                           i_pick,
+  input logic     [1:0]                 i_pick_client,
   input logic     [2:0]                 i_pick_beat
 );
 
@@ -102,8 +103,6 @@ module fv_axi_wr
   logic                  aw_fire;
   logic                  w_fire;
   logic                  b_fire;
-  logic [CLIENT_W-1:0]   accept_client;
-  logic                  accept_any;
 
   assign accept    = i_req_valid & o_req_ready;
   assign beat_fire = i_beat_valid & o_beat_ready;
@@ -111,17 +110,6 @@ module fv_axi_wr
   assign aw_fire   = awvalid && i_awready;
   assign w_fire    = wvalid && i_wready;
   assign b_fire    = i_bvalid && bready;
-
-  always_comb begin
-    accept_any    = 1'b0;
-    accept_client = '0;
-    for (int c = 0; c < WR_CLIENTS; c++) begin
-      if (accept[c]) begin
-        accept_any    = 1'b1;
-        accept_client = CLIENT_W'(c);
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) aw_shown_r <= 1'b0;
@@ -180,7 +168,9 @@ module fv_axi_wr
     end
   end
 
-  // Follow one accepted burst, picked freely, and one of its beats
+  // Follow one accepted burst, picked freely among the clients that hand one over, and one of
+  // its beats. Bursts of one client leave on AW in the order they were handed over, so the
+  // count ahead is of that client alone.
   track_e               track_r;
   logic [CLIENT_W-1:0]  t_client_r;
   logic [ADDR_SLICE_W-1:0] t_addr_r;
@@ -199,10 +189,12 @@ module fv_axi_wr
   logic                 w_ours;
   logic [BEATS_W-1:0]   w_index;
 
-  assign t_start   = (track_r == T_IDLE) && accept_any && i_pick;
+  // A burst handed over in a flush cycle is dropped with the others, so it is not followed
+  assign t_start   = (track_r == T_IDLE) && accept[i_pick_client] && i_pick && !i_flush;
   assign t_collect = (track_r == T_QUEUED) && beat_fire[t_client_r] && t_skip_r == '0 &&
                      t_got_r <= BEATS_W'(t_len_r);
-  assign aw_ours   = (track_r == T_QUEUED) && new_aw && t_aw_ahead_r == '0;
+  assign aw_ours   = (track_r == T_QUEUED) && new_aw && awid == AXI_ID_W'(t_client_r) &&
+                     t_aw_ahead_r == '0;
   assign w_ours    = w_fire && (((track_r == T_STREAM) && t_w_ahead_r == '0) ||
                                 (aw_ours && w_owed_r == '0));
   assign w_index   = (track_r == T_STREAM) ? t_w_index_r : '0;
@@ -215,13 +207,14 @@ module fv_axi_wr
         T_IDLE: begin
           if (t_start) begin
             track_r      <= T_QUEUED;
-            t_client_r   <= accept_client;
-            t_addr_r     <= i_req[accept_client].addr[ADDR_SLICE_W-1:0];
-            t_len_r      <= i_req[accept_client].len;
+            t_client_r   <= i_pick_client;
+            t_addr_r     <= i_req[i_pick_client].addr[ADDR_SLICE_W-1:0];
+            t_len_r      <= i_req[i_pick_client].len;
             t_beat_r     <= i_pick_beat;
-            t_skip_r     <= owed_r[accept_client] - BEATS_W'(beat_fire[accept_client]);
+            t_skip_r     <= owed_r[i_pick_client] - BEATS_W'(beat_fire[i_pick_client]);
             t_got_r      <= '0;
-            t_aw_ahead_r <= queued_total - CNT_W'(new_aw);
+            t_aw_ahead_r <= queued_r[i_pick_client] -
+                            CNT_W'(new_aw && awid == AXI_ID_W'(i_pick_client));
           end
         end
         T_QUEUED: begin
@@ -229,7 +222,9 @@ module fv_axi_wr
             if (t_skip_r != '0) t_skip_r <= t_skip_r - 1'b1;
             else if (t_collect) t_got_r <= t_got_r + 1'b1;
           end
-          if (new_aw && t_aw_ahead_r != '0) t_aw_ahead_r <= t_aw_ahead_r - 1'b1;
+          if (new_aw && awid == AXI_ID_W'(t_client_r) && t_aw_ahead_r != '0) begin
+            t_aw_ahead_r <= t_aw_ahead_r - 1'b1;
+          end
           if (aw_ours) begin
             track_r     <= (w_ours && t_len_r == '0) ? T_IDLE : T_STREAM;
             t_w_ahead_r <= w_owed_r - BEATS_W'(w_fire && !w_ours);
@@ -326,7 +321,7 @@ module fv_axi_wr
     assign buf_last[k] = u_dut.buf_r[k].last;
   end
   for (genvar k = 0; k < REQ_DEPTH; k++) begin : g_req
-    assign req_mem[k] = u_dut.u_req_q.mem_r[k];
+    assign req_mem[k] = u_dut.req_mem_r[k];
   end
   for (genvar k = 0; k < AWQ_DEPTH; k++) begin : g_awq
     assign awq_mem[k] = u_dut.u_aw_q.mem_r[k];
@@ -356,13 +351,13 @@ module fv_axi_wr
     in_queues  = '0;
     req_beats  = '0;
     awq_beats  = '0;
-    queues_ok  = u_dut.u_req_q.count_r <= 2'(REQ_DEPTH) &&
-                 u_dut.u_req_q.wr_ptr_r == 1'(u_dut.u_req_q.rd_ptr_r + u_dut.u_req_q.count_r) &&
+    queues_ok  = u_dut.req_count_r <= 2'(REQ_DEPTH) &&
+                 u_dut.req_wr_ptr_r == 1'(u_dut.req_rd_ptr_r + u_dut.req_count_r) &&
                  u_dut.u_aw_q.count_r <= 3'(AWQ_DEPTH) &&
                  u_dut.u_aw_q.wr_ptr_r == 2'(u_dut.u_aw_q.rd_ptr_r + u_dut.u_aw_q.count_r);
     for (int j = 0; j < REQ_DEPTH; j++) begin
-      entry = req_mem[1'(u_dut.u_req_q.rd_ptr_r + 1'(j))];
-      if (2'(j) < u_dut.u_req_q.count_r) begin
+      entry = req_mem[1'(u_dut.req_rd_ptr_r + 1'(j))];
+      if (2'(j) < u_dut.req_count_r) begin
         in_queues[entry[BURST_W-1-:CLIENT_W]] += 1'b1;
         req_beats += (FILL_W + 2)'(entry[AXI_LEN_W-1:0]) + 1'b1;
         queues_ok = queues_ok && entry[AXI_LEN_W-1:0] < AXI_LEN_W'(WR_MAX_BEATS);
@@ -381,17 +376,21 @@ module fv_axi_wr
     issued_sum = '0;
     account_ok = queues_ok && u_dut.issued_total_r <= CNT_W'(MAX_OUTSTANDING) &&
                  (!aw_shown_r || awvalid) &&
-                 u_dut.idle_r == (u_dut.queued_r == '0 && u_dut.issued_total_r == '0);
+                 u_dut.idle_r == (u_dut.queued_r == '0 && u_dut.issued_total_r == '0 &&
+                                  u_dut.held_r == '0);
     for (int c = 0; c < WR_CLIENTS; c++) begin
       issued_sum += (CNT_W + 2)'(u_dut.issued_r[c]);
       account_ok = account_ok &&
                    u_dut.queued_r[c] == in_queues[c] &&
                    u_dut.issued_r[c] <= CNT_W'(MAX_OUTSTANDING) &&
                    shown_r[c] <= CNT_W'(MAX_OUTSTANDING) && open_r[c] <= CNT_W'(MAX_OUTSTANDING) &&
-                   queued_r[c] == u_dut.queued_r[c] + CNT_W'(new_aw && awid == AXI_ID_W'(c)) &&
+                   queued_r[c] == u_dut.queued_r[c] + CNT_W'(u_dut.held_r[c]) +
+                                  CNT_W'(new_aw && awid == AXI_ID_W'(c)) &&
+                   (!u_dut.held_r[c] || u_dut.held_req_r[c].len < AXI_LEN_W'(WR_MAX_BEATS)) &&
                    u_dut.issued_r[c] == shown_r[c] + CNT_W'(new_aw && awid == AXI_ID_W'(c)) &&
                    u_dut.issued_r[c] == open_r[c] + CNT_W'(awvalid && awid == AXI_ID_W'(c)) &&
-                   u_dut.pending_r[c] == (u_dut.queued_r[c] != '0 || u_dut.issued_r[c] != '0);
+                   u_dut.pending_r[c] == (u_dut.queued_r[c] != '0 || u_dut.issued_r[c] != '0 ||
+                                          u_dut.held_r[c]);
     end
     account_ok = account_ok && issued_sum == (CNT_W + 2)'(u_dut.issued_total_r) &&
                  (!awvalid || awlen < 8'(WR_MAX_BEATS));
@@ -407,8 +406,8 @@ module fv_axi_wr
                 (FILL_W + 2)'(u_dut.written_r - u_dut.committed_r) ==
                   awq_beats + (FILL_W + 2)'(u_dut.beat_idx_r) &&
                 (FILL_W + 2)'(u_dut.reserved_r - u_dut.committed_r) == awq_beats + req_beats &&
-                (u_dut.u_req_q.count_r != '0 ?
-                   u_dut.beat_idx_r <= req_mem[u_dut.u_req_q.rd_ptr_r][AXI_LEN_W-1:0] :
+                (u_dut.req_count_r != '0 ?
+                   u_dut.beat_idx_r <= req_mem[u_dut.req_rd_ptr_r][AXI_LEN_W-1:0] :
                    u_dut.beat_idx_r == '0);
 
     // Lasts in the committed beats, one a burst, the final beat among them

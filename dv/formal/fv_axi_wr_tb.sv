@@ -19,6 +19,7 @@ module fv_axi_wr_tb;
   logic     [AXI_ID_W-1:0]    bid;
   logic     [1:0]             bresp;
   logic                       pick;
+  logic     [1:0]             pick_client;
   logic     [2:0]             pick_beat;
   int unsigned                seed;
 
@@ -31,20 +32,21 @@ module fv_axi_wr_tb;
   always #1 clk = !clk;
 
   fv_axi_wr u_fv (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_flush     (flush),
-    .i_req_valid (req_valid),
-    .i_req       (req),
-    .i_beat_valid(beat_valid),
-    .i_beat      (beat),
-    .i_awready   (awready),
-    .i_wready    (wready),
-    .i_bvalid    (bvalid),
-    .i_bid       (bid),
-    .i_bresp     (bresp),
-    .i_pick      (pick),
-    .i_pick_beat (pick_beat)
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_flush      (flush),
+    .i_req_valid  (req_valid),
+    .i_req        (req),
+    .i_beat_valid (beat_valid),
+    .i_beat       (beat),
+    .i_awready    (awready),
+    .i_wready     (wready),
+    .i_bvalid     (bvalid),
+    .i_bid        (bid),
+    .i_bresp      (bresp),
+    .i_pick       (pick),
+    .i_pick_client(pick_client),
+    .i_pick_beat  (pick_beat)
   );
 
   function automatic wr_req_t new_req();
@@ -129,6 +131,7 @@ module fv_axi_wr_tb;
       end
     end
     pick      <= ($urandom % 4) == 0;
+    pick_client <= 2'($urandom);
     pick_beat <= 3'($urandom);
   end
 

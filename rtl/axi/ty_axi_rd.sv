@@ -37,7 +37,6 @@ module ty_axi_rd
   input  logic                  i_m_axi_rlast
 );
 
-  localparam int unsigned CLIENT_W = $clog2(RD_CLIENTS);
   localparam int unsigned OUTSTANDING_W = 10;
   localparam int unsigned BURST_BYTES_W = 13;
   localparam int unsigned PAGE_4K = 4096;
@@ -50,13 +49,24 @@ module ty_axi_rd
     logic [AXI_LEN_W-1:0] len;
   } ar_t;
 
-  logic     [     CLIENT_W-1:0] grant;
+  logic     [   RD_CLIENTS-1:0] req_ready_r;
+  logic     [   RD_CLIENTS-1:0] taken;
+  logic     [   RD_CLIENTS-1:0] held_r;
+  logic     [   RD_CLIENTS-1:0] held_nxt;
+  ar_t      [   RD_CLIENTS-1:0] held_ar_r;
+  ar_t      [   RD_CLIENTS-1:0] request_ar;
+  logic     [   RD_CLIENTS-1:0] waiting;
+  ar_t      [   RD_CLIENTS-1:0] waiting_ar;
+  logic     [   RD_CLIENTS-1:0] issued;
+  logic     [   RD_CLIENTS-1:0] after_r;
+  logic     [   RD_CLIENTS-1:0] waiting_after;
+  logic     [   RD_CLIENTS-1:0] grant;
   logic                         grant_any;
   ar_t                          grant_ar;
   logic                         ar_in_ready;
   logic                         ar_valid;
   ar_t                          ar;
-  logic                         accept;
+  logic                         issue;
   logic     [OUTSTANDING_W-1:0] outstanding_r;
   logic     [OUTSTANDING_W-1:0] outstanding_nxt;
   logic                         idle_r;
@@ -67,32 +77,81 @@ module ty_axi_rd
   rd_beat_t                     beat_r;
   logic                         err_r;
 
-  // Round-robin grant
-  ty_rr_arb #(
-    .CLIENTS(RD_CLIENTS)
-  ) u_arb (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_request    (i_req_valid),
-    .o_grant      (grant),
-    .o_grant_valid(grant_any),
-    .i_accept     (accept),
-    .o_accepted   (o_req_ready)
-  );
+  // Take a request into its client's slot whenever the slot is free. The ready is a register,
+  // because a path from a client's valid to its ready cannot meet the port budgets. A taken
+  // request goes to AR in the same cycle if it wins the grant, so the AR timing is that of a
+  // direct grant.
+  assign taken = i_req_valid & req_ready_r;
 
-  // Select the granted request by comparison, so that no index passes the client count
+  // Form each client's AR ahead of the grant, so that the ID add stays off the grant path
   always_comb begin
-    grant_ar = '0;
     for (int client = 0; client < RD_CLIENTS; client++) begin
-      if (grant == CLIENT_W'(client)) begin
-        grant_ar.id   = rd_id_base(client) + AXI_ID_W'(i_req[client].sub_id);
-        grant_ar.addr = i_req[client].addr;
-        grant_ar.len  = i_req[client].len;
+      request_ar[client].id   = rd_id_base(client) + AXI_ID_W'(i_req[client].sub_id);
+      request_ar[client].addr = i_req[client].addr;
+      request_ar[client].len  = i_req[client].len;
+      waiting[client]         = held_r[client] || taken[client];
+      waiting_ar[client]      = held_r[client] ? held_ar_r[client] : request_ar[client];
+    end
+  end
+
+  // Round-robin grant over the waiting requests: the first one after the client served last,
+  // found on one-hot vectors. The grant is written out here, not taken from ty_rr_arb, because
+  // it runs from the client valids to the AR slice within the input budget.
+  function automatic logic [RD_CLIENTS-1:0] first_one(logic [RD_CLIENTS-1:0] vector);
+    logic [RD_CLIENTS-1:0] first;
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      first[client] = vector[client] && !(|(vector & ((RD_CLIENTS'(1) << client) - 1'b1)));
+    end
+    return first;
+  endfunction
+
+  assign waiting_after = waiting & after_r;
+  assign grant_any     = |waiting;
+  assign grant         = (waiting_after != '0) ? first_one(waiting_after) : first_one(waiting);
+
+  // Move the priority past the client served
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_r <= '1;
+    end else if (issue) begin
+      for (int client = 0; client < RD_CLIENTS; client++) begin
+        after_r[client] <= |(grant & ((RD_CLIENTS'(1) << client) - 1'b1));
       end
     end
   end
 
-  assign accept = grant_any && ar_in_ready && !i_flush && i_rst_n;
+  // Select the granted request
+  always_comb begin
+    grant_ar = '0;
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      if (grant[client]) grant_ar |= waiting_ar[client];
+    end
+  end
+
+  // Requests already taken are issued during a flush too, and the drain collects their data.
+  // The flush stops new requests from the next cycle on.
+  assign issue    = grant_any && ar_in_ready;
+  assign issued   = issue ? grant : '0;
+  assign held_nxt = waiting & ~issued;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r      <= '0;
+      req_ready_r <= '0;
+    end else begin
+      held_r      <= held_nxt;
+      req_ready_r <= i_flush ? '0 : ~held_nxt;
+    end
+  end
+
+  // Capture each request until its slot is held
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      if (!held_r[client]) held_ar_r[client] <= request_ar[client];
+    end
+  end
+
+  assign o_req_ready = req_ready_r;
 
   // Register the AR channel; an address already offered is never withdrawn
   ty_skid #(
@@ -101,7 +160,7 @@ module ty_axi_rd
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_flush(1'b0),
-    .i_valid(accept),
+    .i_valid(issue),
     .o_ready(ar_in_ready),
     .i_data (grant_ar),
     .o_valid(ar_valid),
@@ -117,9 +176,9 @@ module ty_axi_rd
   assign o_m_axi_arburst = BURST_INCR;
   assign o_m_axi_rready  = i_rst_n;
 
-  // Count bursts from acceptance to their last beat
+  // Count bursts from issue to their last beat
   assign r_last_fire = i_m_axi_rvalid && i_m_axi_rlast;
-  assign outstanding_nxt = outstanding_r + OUTSTANDING_W'(accept) - OUTSTANDING_W'(r_last_fire);
+  assign outstanding_nxt = outstanding_r + OUTSTANDING_W'(issue) - OUTSTANDING_W'(r_last_fire);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,7 +186,7 @@ module ty_axi_rd
       idle_r        <= 1'b1;
     end else begin
       outstanding_r <= outstanding_nxt;
-      idle_r        <= (outstanding_nxt == '0);
+      idle_r        <= (outstanding_nxt == '0) && (held_nxt == '0);
     end
   end
 
@@ -151,7 +210,8 @@ module ty_axi_rd
     end
   end
 
-  // Deliver beats, none while flushing
+  // Deliver beats, none that arrive while flushing. A beat that arrived in the cycle before
+  // a flush is delivered in its first cycle, where the flushed client drops it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= '0;
@@ -171,7 +231,7 @@ module ty_axi_rd
     end
   end
 
-  assign o_beat_valid = (i_flush || !i_rst_n) ? '0 : beat_valid_r;
+  assign o_beat_valid = beat_valid_r;
   assign o_beat       = beat_r;
   assign o_err        = err_r;
 
@@ -203,6 +263,18 @@ module ty_axi_rd
       i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
       i_req[c]
     ));
+    a_held_not_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[c] |-> !o_req_ready[c]);
+    a_taken_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken[c] && !issued[c] |=> held_r[c] && held_ar_r[c] == $past(
+      request_ar[c]
+    ));
+    a_held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r[c] && !issued[c] |=> held_r[c] && $stable(
+      held_ar_r[c]
+    ));
   end
 
   a_ar_held :
@@ -216,8 +288,16 @@ module ty_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_axi_rvalid |-> outstanding_r != '0);
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r != '1);
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready));
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issued));
+  a_grant_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(
+    grant
+  ) && (grant & waiting) == grant);
+  a_no_ready_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> o_req_ready == '0);
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> held_r == '0);
 `endif
 
 endmodule

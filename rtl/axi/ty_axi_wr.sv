@@ -53,6 +53,8 @@ module ty_axi_wr
   localparam int unsigned FILL_W = $clog2(BUF_DEPTH + 1);
   localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
   localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned REQ_PTR_W = 1;
+  localparam int unsigned REQ_CNT_W = 2;
   localparam int unsigned AWQ_DEPTH = 4;
   localparam int unsigned MAX_OUTSTANDING = 32;
   localparam int unsigned CNT_W = $clog2(MAX_OUTSTANDING + 1);
@@ -73,111 +75,223 @@ module ty_axi_wr
     logic  last;
   } buf_ent_t;
 
-  // Request arbitration
-  logic     [  CLIENT_W-1:0]            grant;
-  logic                                 grant_any;
-  burst_t                               grant_burst;
-  logic     [    FILL_W-1:0]            grant_beats;
-  logic                                 grant_fits;
-  logic                                 accept;
+  // Request slots and arbitration
+  logic     [WR_CLIENTS-1:0]                            req_ready_r;
+  logic     [WR_CLIENTS-1:0]                            taken;
+  logic     [WR_CLIENTS-1:0]                            held_r;
+  logic     [WR_CLIENTS-1:0]                            held_nxt;
+  wr_req_t  [WR_CLIENTS-1:0]                            held_req_r;
+  logic     [WR_CLIENTS-1:0]                            waiting;
+  wr_req_t  [WR_CLIENTS-1:0]                            waiting_req;
+  logic     [WR_CLIENTS-1:0][    FILL_W-1:0]            waiting_beats;
+  logic     [WR_CLIENTS-1:0]                            waiting_fits;
+  logic     [WR_CLIENTS-1:0]                            accepted;
+  logic     [  CLIENT_W-1:0]                            grant;
+  logic     [WR_CLIENTS-1:0]                            after_r;
+  logic     [WR_CLIENTS-1:0]                            waiting_after;
+  logic     [WR_CLIENTS-1:0]                            grant_vec;
+  logic                                                 grant_any;
+  burst_t                                               grant_burst;
+  logic     [    FILL_W-1:0]                            grant_beats;
+  logic                                                 grant_fits;
+  logic                                                 accept;
+  logic     [    FILL_W-1:0]                            reserved_keep;
+  logic     [    FILL_W-1:0]                            reserved_grant;
 
   // Request queue and collection
-  logic                                 req_q_ready;
-  logic                                 req_q_valid;
-  burst_t                               req_q_head;
-  logic     [ AXI_LEN_W-1:0]            beat_idx_r;
-  logic                                 collect;
-  logic                                 collect_last;
-  logic                                 collect_blocked;
-  logic                                 collect_open;
+  burst_t   [ REQ_DEPTH-1:0]                            req_mem_r;
+  logic     [ REQ_PTR_W-1:0]                            req_wr_ptr_r;
+  logic     [ REQ_PTR_W-1:0]                            req_rd_ptr_r;
+  logic     [ REQ_CNT_W-1:0]                            req_count_r;
+  logic                                                 req_q_pop;
+  logic     [ REQ_DEPTH-1:0]                            req_free;
+  logic                                                 req_q_ready;
+  logic                                                 req_q_valid;
+  burst_t                                               req_q_head;
+  logic     [ AXI_LEN_W-1:0]                            beat_idx_r;
+  logic                                                 collect;
+  logic                                                 collect_last;
+  logic                                                 collect_blocked;
+  logic                                                 collect_open;
 
   // Address queue and AW register
-  logic                                 awq_ready;
-  logic                                 awq_valid;
-  burst_t                               awq_head;
-  logic                                 aw_load;
-  logic                                 aw_valid_r;
-  burst_t                               aw_r;
+  logic                                                 awq_ready;
+  logic                                                 awq_valid;
+  burst_t                                               awq_head;
+  logic                                                 aw_load;
+  logic                                                 aw_valid_r;
+  burst_t                                               aw_r;
 
   // Beat buffer
   // Written and read in the same cycle, so the buffer is a register file, not a RAM
-  buf_ent_t [BUF_DEPTH-1:0] buf_r;
-  logic     [     PTR_W-1:0]            wr_ptr_r;
-  logic     [     PTR_W-1:0]            rd_ptr_r;
-  logic     [     PTR_W-1:0]            commit_ptr_r;
-  logic     [    FILL_W-1:0]            reserved_r;
-  logic     [    FILL_W-1:0]            committed_r;
-  logic     [    FILL_W-1:0]            written_r;
-  logic     [    FILL_W-1:0]            aw_beats;
-  buf_ent_t [2**PTR_W-1:0]              buf_padded;
-  buf_ent_t                             w_head;
-  logic     [     CNT_W-1:0]            w_bursts_r;
-  logic                                 w_fire;
+  buf_ent_t [ BUF_DEPTH-1:0]                            buf_r;
+  logic     [     PTR_W-1:0]                            wr_ptr_r;
+  logic     [     PTR_W-1:0]                            rd_ptr_r;
+  logic     [     PTR_W-1:0]                            commit_ptr_r;
+  logic     [    FILL_W-1:0]                            reserved_r;
+  logic     [    FILL_W-1:0]                            committed_r;
+  logic     [    FILL_W-1:0]                            written_r;
+  logic     [    FILL_W-1:0]                            aw_beats;
+  buf_ent_t [  2**PTR_W-1:0]                            buf_padded;
+  buf_ent_t                                             w_head;
+  logic     [     CNT_W-1:0]                            w_bursts_r;
+  logic                                                 w_fire;
 
   // Per-client accounting
-  logic     [WR_CLIENTS-1:0][CNT_W-1:0] queued_r;
-  logic     [WR_CLIENTS-1:0][CNT_W-1:0] issued_r;
-  logic     [WR_CLIENTS-1:0][CNT_W-1:0] queued_nxt;
-  logic     [WR_CLIENTS-1:0][CNT_W-1:0] issued_nxt;
-  logic     [     CNT_W-1:0]            issued_total_r;
-  logic     [     CNT_W-1:0]            issued_total_nxt;
-  logic     [1:0][WR_CLIENTS-1:0][CNT_W-1:0] queued_opt;
-  logic     [1:0][WR_CLIENTS-1:0][CNT_W-1:0] issued_opt;
-  logic     [1:0][     CNT_W-1:0]            issued_total_opt;
-  logic     [1:0][WR_CLIENTS-1:0]            pending_opt;
-  logic     [1:0]                            idle_opt;
-  logic     [WR_CLIENTS-1:0]            pending_r;
-  logic                                 idle_r;
-  logic                                 b_fire;
-  logic     [WR_CLIENTS-1:0]            done_r;
-  logic     [WR_CLIENTS-1:0]            done_err_r;
-  logic                                 err_r;
+  logic     [WR_CLIENTS-1:0][     CNT_W-1:0]            queued_r;
+  logic     [WR_CLIENTS-1:0][     CNT_W-1:0]            issued_r;
+  logic     [WR_CLIENTS-1:0][     CNT_W-1:0]            queued_nxt;
+  logic     [WR_CLIENTS-1:0][     CNT_W-1:0]            issued_nxt;
+  logic     [     CNT_W-1:0]                            issued_total_r;
+  logic     [     CNT_W-1:0]                            issued_total_nxt;
+  logic     [           1:0][WR_CLIENTS-1:0][CNT_W-1:0] queued_opt;
+  logic     [           1:0][WR_CLIENTS-1:0][CNT_W-1:0] queued_more_opt;
+  logic     [           1:0][WR_CLIENTS-1:0][CNT_W-1:0] issued_opt;
+  logic     [           1:0][     CNT_W-1:0]            issued_total_opt;
+  logic     [           1:0][WR_CLIENTS-1:0]            pending_opt;
+  logic     [           1:0]                            idle_opt;
+  logic     [WR_CLIENTS-1:0]                            pending_r;
+  logic                                                 idle_r;
+  logic                                                 b_fire;
+  logic     [WR_CLIENTS-1:0]                            done_r;
+  logic     [WR_CLIENTS-1:0]                            done_err_r;
+  logic                                                 err_r;
 
-  // Round-robin grant
-  ty_rr_arb #(
-    .CLIENTS(WR_CLIENTS)
-  ) u_arb (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_request    (i_req_valid),
-    .o_grant      (grant),
-    .o_grant_valid(grant_any),
-    .i_accept     (accept),
-    .o_accepted   (o_req_ready)
-  );
+  // Take a request into its client's slot whenever the slot is free. The ready is a register,
+  // because a path from a client's valid to its ready cannot meet the port budgets.
+  assign taken = i_req_valid & req_ready_r;
 
-  // Reserve room for every beat at acceptance
-  assign grant_beats = FILL_W'(i_req[grant].len) + 1'b1;
-  assign grant_fits = ({1'b0, reserved_r} + {1'b0, grant_beats}) <= (FILL_W + 1)'(BUF_DEPTH);
-  assign grant_burst.client = grant;
-  assign grant_burst.addr = i_req[grant].addr;
-  assign grant_burst.len = i_req[grant].len;
-  assign accept = grant_any && grant_fits && req_q_ready && !i_flush && i_rst_n;
+  always_comb begin
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      waiting[client]     = held_r[client] || taken[client];
+      waiting_req[client] = held_r[client] ? held_req_r[client] : i_req[client];
+    end
+  end
 
-  ty_fifo #(
-    .DATA_W($bits(burst_t)),
-    .DEPTH (REQ_DEPTH)
-  ) u_req_q (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_flush(i_flush),
-    .i_valid(accept),
-    .o_ready(req_q_ready),
-    .i_data (grant_burst),
-    .o_valid(req_q_valid),
-    .i_ready(collect && collect_last),
-    .o_data (req_q_head),
-    // verilator lint_off PINCONNECTEMPTY
-    // Occupancy is tracked by the reservation pointers instead
-    .o_count()
-    // verilator lint_on PINCONNECTEMPTY
-  );
+  // Round-robin grant over the waiting requests: the first one after the client served last,
+  // found on one-hot vectors. The grant is written out here, not taken from ty_rr_arb, because
+  // the acceptance that follows it loads the request queue within the input budget.
+  function automatic logic [WR_CLIENTS-1:0] first_one(logic [WR_CLIENTS-1:0] vector);
+    logic [WR_CLIENTS-1:0] first;
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      first[client] = vector[client] && !(|(vector & ((WR_CLIENTS'(1) << client) - 1'b1)));
+    end
+    return first;
+  endfunction
+
+  assign waiting_after = waiting & after_r;
+  assign grant_any     = |waiting;
+  assign grant_vec     = (waiting_after != '0) ? first_one(waiting_after) : first_one(waiting);
+
+  // Move the priority past the client served
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_r <= '1;
+    end else if (accept) begin
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        after_r[client] <= |(grant_vec & ((WR_CLIENTS'(1) << client) - 1'b1));
+      end
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      if (grant_vec[client]) grant |= CLIENT_W'(client);
+    end
+  end
+
+  // Reserve room for every beat at acceptance. Each client's room check runs beside the grant,
+  // because after it the check would miss the clock.
+  always_comb begin
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      waiting_beats[client] = FILL_W'(waiting_req[client].len) + 1'b1;
+      waiting_fits[client]  = ({1'b0, reserved_r} + {1'b0, waiting_beats[client]}) <=
+                              (FILL_W + 1)'(BUF_DEPTH);
+    end
+  end
+
+  // Select the granted request
+  always_comb begin
+    grant_beats        = '0;
+    grant_burst.client = grant;
+    grant_burst.addr   = '0;
+    grant_burst.len    = '0;
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      if (grant_vec[client]) begin
+        grant_beats |= waiting_beats[client];
+        grant_burst.addr |= waiting_req[client].addr;
+        grant_burst.len |= waiting_req[client].len;
+      end
+    end
+  end
+
+  assign grant_fits = |(grant_vec & waiting_fits);
+  assign accept = grant_any && grant_fits && req_q_ready && !i_flush;
+  assign accepted = accept ? grant_vec : '0;
+
+  // A flush drops the requests in the slots, like those in the request queue, and also those
+  // taken while it is high, whose clients are flushed with it. The ready stays high through the
+  // flush, so that the status write that follows it is taken at once.
+  assign held_nxt = i_flush ? '0 : waiting & ~accepted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r      <= '0;
+      req_ready_r <= '0;
+    end else begin
+      held_r      <= held_nxt;
+      req_ready_r <= ~held_nxt;
+    end
+  end
+
+  // Capture each request until its slot is held
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      if (!held_r[client]) held_req_r[client] <= i_req[client];
+    end
+  end
+
+  assign o_req_ready = req_ready_r;
+
+  // Request queue in flops. A free entry captures the granted burst in every cycle, so that the
+  // acceptance, which arrives late, moves only the pointers and not the entry enables.
+  assign req_q_ready = (req_count_r != REQ_CNT_W'(REQ_DEPTH));
+  assign req_q_valid = (req_count_r != '0);
+  assign req_q_head  = req_mem_r[req_rd_ptr_r];
+  assign req_q_pop   = collect && collect_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      req_wr_ptr_r <= '0;
+      req_rd_ptr_r <= '0;
+      req_count_r  <= '0;
+    end else begin
+      if (accept) req_wr_ptr_r <= req_wr_ptr_r + 1'b1;
+      if (req_q_pop) req_rd_ptr_r <= req_rd_ptr_r + 1'b1;
+      req_count_r <= req_count_r + REQ_CNT_W'(accept) - REQ_CNT_W'(req_q_pop);
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      req_free[entry] = (req_count_r == '0) ||
+                        (req_count_r == REQ_CNT_W'(1) && req_rd_ptr_r != REQ_PTR_W'(entry));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < REQ_DEPTH; entry++) begin
+      if (req_free[entry]) req_mem_r[entry] <= grant_burst;
+    end
+  end
 
   // Collect the beats of the oldest accepted burst
   assign collect_last    = (beat_idx_r == req_q_head.len);
   assign collect_blocked = collect_last && !awq_ready;
 
-  assign collect_open = req_q_valid && !collect_blocked && !i_flush && i_rst_n;
+  // A beat taken in the first flush cycle is dropped with its burst
+  assign collect_open = req_q_valid && !collect_blocked;
   assign collect = collect_open && i_beat_valid[req_q_head.client];
 
   always_comb begin
@@ -255,6 +369,8 @@ module ty_axi_wr
   endfunction
 
   assign aw_beats = FILL_W'(awq_head.len) + 1'b1;
+  assign reserved_keep = reserved_r - FILL_W'(w_fire);
+  assign reserved_grant = reserved_keep + grant_beats;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,7 +390,7 @@ module ty_axi_wr
         written_r  <= committed_r - FILL_W'(w_fire);
       end else begin
         if (collect) wr_ptr_r <= advance(wr_ptr_r, FILL_W'(1));
-        reserved_r <= reserved_r + (accept ? grant_beats : '0) - FILL_W'(w_fire);
+        reserved_r <= accept ? reserved_grant : reserved_keep;
         written_r  <= written_r + FILL_W'(collect) - FILL_W'(w_fire);
       end
     end
@@ -317,26 +433,26 @@ module ty_axi_wr
     end
   end
 
-  assign o_done     = i_rst_n ? done_r : '0;
-  assign o_done_err = i_rst_n ? done_err_r : '0;
+  assign o_done     = done_r;
+  assign o_done_err = done_err_r;
   assign o_err      = err_r;
 
-  // Count each client's bursts from acceptance to response. Both outcomes of the AW slot are
-  // counted and aw_load picks one at the registers, because AWREADY arrives from the port late
-  // in the cycle.
+  // Count each client's bursts from acceptance to response. Both outcomes of the AW slot and of
+  // the acceptance are counted, and aw_load and accepted pick one at the registers, because
+  // AWREADY arrives from the port late in the cycle and the acceptance follows the grant.
   always_comb begin
     for (int load = 0; load < 2; load++) begin
       issued_total_opt[load] = issued_total_r + CNT_W'(load) - CNT_W'(b_fire);
       for (int client = 0; client < WR_CLIENTS; client++) begin
         queued_opt[load][client] = queued_r[client];
         issued_opt[load][client] = issued_r[client];
-        if (accept && grant == CLIENT_W'(client)) queued_opt[load][client] += 1'b1;
         if ((load == 1) && awq_head.client == CLIENT_W'(client)) begin
           queued_opt[load][client] -= 1'b1;
           issued_opt[load][client] += 1'b1;
         end
         if (b_fire && i_m_axi_bid == AXI_ID_W'(client)) issued_opt[load][client] -= 1'b1;
         if (i_flush) queued_opt[load][client] = '0;
+        queued_more_opt[load][client] = queued_opt[load][client] + 1'b1;
         pending_opt[load][client] = (queued_opt[load][client] != '0) ||
                                     (issued_opt[load][client] != '0);
       end
@@ -344,10 +460,17 @@ module ty_axi_wr
     end
   end
 
-  assign queued_nxt       = queued_opt[aw_load];
+  always_comb begin
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      queued_nxt[client] = accepted[client] ? queued_more_opt[aw_load][client] :
+                                              queued_opt[aw_load][client];
+    end
+  end
+
   assign issued_nxt       = issued_opt[aw_load];
   assign issued_total_nxt = issued_total_opt[aw_load];
 
+  // A waiting request is either accepted or held, and pending either way
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queued_r       <= '0;
@@ -359,8 +482,8 @@ module ty_axi_wr
       queued_r       <= queued_nxt;
       issued_r       <= issued_nxt;
       issued_total_r <= issued_total_nxt;
-      pending_r      <= pending_opt[aw_load];
-      idle_r         <= idle_opt[aw_load];
+      pending_r      <= pending_opt[aw_load] | (i_flush ? '0 : waiting);
+      idle_r         <= idle_opt[aw_load] && (i_flush || waiting == '0);
     end
   end
 
@@ -390,6 +513,20 @@ module ty_axi_wr
       i_req_valid[c] && !o_req_ready[c] |=> i_req_valid[c] && $stable(
       i_req[c]
     ));
+    a_held_not_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[c] |-> !o_req_ready[c]);
+    a_taken_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken[c] && !accepted[c] && !i_flush |=> held_r[c] && held_req_r[c] == $past(
+      i_req[c]
+    ));
+    a_held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r[c] && !accepted[c] && !i_flush |=> held_r[c] && $stable(
+      held_req_r[c]
+    ));
+    a_held_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[c] |-> o_pending[c]);
     a_beat_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_beat_valid[c] && !o_beat_ready[c] |=> i_beat_valid[c] && $stable(
@@ -400,6 +537,23 @@ module ty_axi_wr
       i_m_axi_bvalid && i_m_axi_bid == AXI_ID_W'(c) |-> issued_r[c] != '0);
   end
 
+  a_one_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(accepted));
+  a_grant_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(
+    grant_vec
+  ) && (grant_vec & waiting) == grant_vec);
+  a_flush_drops_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> held_r == '0);
+  a_req_q_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_count_r <= REQ_CNT_W'(REQ_DEPTH) &&
+    req_wr_ptr_r == REQ_PTR_W'(req_rd_ptr_r + REQ_PTR_W'(req_count_r)));
+  a_req_q_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flush && req_q_valid && !req_q_pop |=> req_q_valid && $stable(
+    req_q_head
+  ));
   a_beat_last_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     collect |-> i_beat[req_q_head.client].last == collect_last);

@@ -355,7 +355,8 @@ module tb_ty_axi;
           rd_exp_t e;
           rd_delivered++;
           s = rd_beat.sub_id;
-          if (flush) fail($sformatf("read beat delivered to client %0d during flush", c));
+          // A beat that arrived in the cycle before a flush is delivered in its first cycle
+          if (flush_d) fail($sformatf("read beat delivered to client %0d after a flush cycle", c));
           if (s >= rd_id_count(c) || rd_exp[c][s].size() == 0) begin
             fail($sformatf("unexpected read beat client %0d sub %0d", c, s));
           end else begin
@@ -428,6 +429,7 @@ module tb_ty_axi;
   bit          wr_resp_err      [WR_CLIENTS] [$];
   int unsigned wr_responses = 0;
   int unsigned accepted_bursts = 0;
+  int unsigned accepted_beats = 0;
 
   task automatic wr_write_check(mem_burst_t burst, beat_t data, strb_t strb, bit last);
     int unsigned c;
@@ -497,6 +499,7 @@ module tb_ty_axi;
           wr_req_valid[c] <= 1'b0;
         end
         if (wr_beat_valid[c] && wr_beat_ready[c]) begin
+          accepted_beats++;
           wr_beat_valid[c] <= 1'b0;
           if (wr_beat_idx[c] == wr_gen[c][0].len) begin
             void'(wr_gen[c].pop_front());
@@ -572,12 +575,19 @@ module tb_ty_axi;
 
   always @(posedge i_clk) flush_d <= flush;
 
-  // Outputs low in reset
+  // Outputs low in reset: the AXI ports in every reset cycle, the outputs to the clients, which
+  // come from reset flops, from the first clock edge in reset on
+  logic rst_n_d = 1'b0;
+
+  always @(posedge i_clk) rst_n_d <= i_rst_n;
+
   always @(negedge i_clk) begin
     if (!i_rst_n && cycle > 0) begin
-      if (arvalid || awvalid || wvalid || rready || bready || |rd_req_ready || |wr_req_ready ||
-          |wr_beat_ready || |rd_beat_valid || |wr_done)
-        fail("valid or ready output high in reset");
+      if (arvalid || awvalid || wvalid || rready || bready)
+        fail("AXI valid or ready output high in reset");
+      if (!rst_n_d && (|rd_req_ready || |wr_req_ready || |wr_beat_ready || |rd_beat_valid ||
+                       |wr_done || |wr_done_err))
+        fail("client valid or ready output high after a clock edge in reset");
     end
   end
 
@@ -731,12 +741,20 @@ module tb_ty_axi;
     w_stall = 1'b1;
     traffic_on = 1'b1;
     accepted_bursts = 0;
+    accepted_beats = 0;
     run(200);
     traffic_on = 1'b0;
     run(20);
-    $display("short flush: %0d full bursts accepted with W stalled", accepted_bursts);
-    if (accepted_bursts != 3)
-      fail($sformatf("%0d full bursts fit the write buffer, expected 3", accepted_bursts));
+    // Requests past the buffer wait in the master's client slots, one a client, and their
+    // beats are not collected
+    $display("short flush: %0d full bursts and %0d beats taken with W stalled", accepted_bursts,
+             accepted_beats);
+    if (accepted_beats != 3 * WR_MAX_BEATS)
+      fail($sformatf("%0d beats fit the write buffer, expected %0d", accepted_beats,
+                     3 * WR_MAX_BEATS));
+    if (accepted_bursts < 3 || accepted_bursts > 3 + WR_CLIENTS)
+      fail($sformatf("%0d full bursts taken with W stalled, expected 3 to %0d", accepted_bursts,
+                     3 + WR_CLIENTS));
     w_stall = 1'b0;
     full_bursts = 1'b0;
     drain();
