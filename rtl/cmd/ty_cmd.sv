@@ -87,6 +87,8 @@ module ty_cmd
   logic     [ BEAT_IDX_W-1:0]       beat_idx_r;
   addr_t                            desc_addr_r;
   logic     [           31:0]       head_r;
+  addr_t                            ring_base_r;
+  logic     [RING_LOG2_W-1:0]       ring_log2_r;
   logic                             busy_r;
   logic                             halted_r;
   logic                             table_valid_r;
@@ -111,6 +113,10 @@ module ty_cmd
   logic     [           31:0]       records_r;
   logic     [           31:0]       capped_r;
   logic     [           31:0]       page_fetch_r;
+  logic     [           31:0]       records_next_r;
+  logic     [           31:0]       capped_next_r;
+  logic     [           31:0]       page_fetch_next_r;
+  logic                             counting;
   logic     [   SETTLE_W-1:0]       settle_r;
 
   logic                             desc_bad;
@@ -118,6 +124,7 @@ module ty_cmd
   logic                             released;
   logic     [           31:0]       release_gap;
   logic     [    INDEX_W-1:0]       ring_mask;
+  addr_t                            fetch_addr;
   logic     [    INDEX_W-1:0]       ring_index;
   logic                             can_fetch;
   logic                             abort_window;
@@ -131,6 +138,16 @@ module ty_cmd
   beat_t                            status_beat;
   job_cfg_t                         cfg_nxt;
 
+  // Add a late event to the head in two halves, the upper one carried by the lower half's all
+  // ones, so that no carry chain from the event spans the whole count and misses the clock
+  function automatic logic [31:0] step(logic [31:0] count, logic event_bit);
+    logic [15:0] low;
+    logic [15:0] high;
+    low  = count[15:0] + 16'(event_bit);
+    high = count[31:16] + 16'(event_bit && (&count[15:0]));
+    return {high, low};
+  endfunction
+
   // Descriptor checks
   ty_cmd_check #(
     .BIAS_EN  (BIAS_EN),
@@ -142,9 +159,17 @@ module ty_cmd
 
   assign is_build = (desc_r[DW_CTRL][DW0_OPCODE_LSB+:4] == OP_BUILD);
 
-  // Fetch address of the head descriptor
-  assign ring_mask  = ~(INDEX_W'('1) << i_ctrl.ring_log2);
+  // Fetch address of the head descriptor, from copies of the ring geometry taken a cycle
+  // earlier. The geometry cannot change while ENABLE is set, and a fetch needs ENABLE, so the
+  // copies are exact when the address is used. The add from the ports would miss the clock.
+  always_ff @(posedge i_clk) begin
+    ring_base_r <= i_ctrl.ring_base;
+    ring_log2_r <= i_ctrl.ring_log2;
+  end
+
+  assign ring_mask  = ~(INDEX_W'('1) << ring_log2_r);
   assign ring_index = head_r[INDEX_W-1:0] & ring_mask;
+  assign fetch_addr = ring_base_r + (addr_t'(ring_index) << DESC_LOG2);
   assign can_fetch  = i_ctrl.enable && !halted_r && (head_r != i_ctrl.tail);
 
   // WAIT barrier on free-running counts
@@ -340,7 +365,7 @@ module ty_cmd
 
       // Retire and report
       if (retire) begin
-        head_r <= head_r + 1'b1;
+        head_r <= step(head_r, 1'b1);
         busy_r <= 1'b0;
         if (job_err_r != ERR_NONE || i_wr_done_err) begin
           set_error_r     <= 1'b1;
@@ -360,9 +385,7 @@ module ty_cmd
 
   // Descriptor, configuration and status payloads
   always_ff @(posedge i_clk) begin
-    if (state_r == S_IDLE && can_fetch) begin
-      desc_addr_r <= i_ctrl.ring_base + (addr_t'(ring_index) << DESC_LOG2);
-    end
+    if (state_r == S_IDLE) desc_addr_r <= fetch_addr;
     if (state_r == S_FETCH_DATA && i_rd_beat_valid && 32'(beat_idx_r) < FETCH_BEATS) begin
       for (int word = 0; word < BEAT_WORDS; word++) begin
         desc_r[32'(beat_idx_r)*BEAT_WORDS+word] <= i_rd_beat.data[32*word+:32];
@@ -372,36 +395,46 @@ module ty_cmd
     if (state_nxt == S_STATUS && state_r != S_STATUS) status_r <= status_beat;
   end
 
-  // Job counters for the status words
+  // Job counters for the status words. Each event counter keeps its next value in a register,
+  // so that the event from the port only selects it.
+  assign counting = !(state_r inside {S_IDLE, S_STATUS, S_STATUS_WAIT});
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycles_r     <= '0;
-      records_r    <= '0;
-      capped_r     <= '0;
-      page_fetch_r <= '0;
-    end else if (state_r == S_IDLE) begin
-      cycles_r     <= '0;
-      records_r    <= '0;
-      capped_r     <= '0;
-      page_fetch_r <= '0;
-    end else if (!(state_r inside {S_STATUS, S_STATUS_WAIT})) begin
-      cycles_r     <= cycles_r + 1'b1;
-      records_r    <= records_r + 32'(i_evt.query_done);
-      capped_r     <= capped_r + 32'(i_evt.capped);
-      page_fetch_r <= page_fetch_r + 32'(i_evt.page_fetch);
+    if (!i_rst_n || state_r == S_IDLE) begin
+      cycles_r          <= '0;
+      records_r         <= '0;
+      capped_r          <= '0;
+      page_fetch_r      <= '0;
+      records_next_r    <= 32'd1;
+      capped_next_r     <= 32'd1;
+      page_fetch_next_r <= 32'd1;
+    end else if (counting) begin
+      cycles_r <= cycles_r + 1'b1;
+      if (i_evt.query_done) begin
+        records_r      <= records_next_r;
+        records_next_r <= records_next_r + 1'b1;
+      end
+      if (i_evt.capped) begin
+        capped_r      <= capped_next_r;
+        capped_next_r <= capped_next_r + 1'b1;
+      end
+      if (i_evt.page_fetch) begin
+        page_fetch_r      <= page_fetch_next_r;
+        page_fetch_next_r <= page_fetch_next_r + 1'b1;
+      end
     end
   end
 
   // Outputs
-  assign o_rd_req_valid  = rd_req_valid_r && i_rst_n;
+  assign o_rd_req_valid  = rd_req_valid_r;
   assign o_rd_req.addr   = desc_addr_r;
   assign o_rd_req.len    = AXI_LEN_W'(DESC_BEATS - 1);
   assign o_rd_req.sub_id = '0;
 
-  assign o_wr_req_valid  = wr_req_valid_r && i_rst_n;
+  assign o_wr_req_valid  = wr_req_valid_r;
   assign o_wr_req.addr   = desc_addr_r + addr_t'(STATUS_OFFSET);
   assign o_wr_req.len    = '0;
-  assign o_wr_beat_valid = wr_beat_valid_r && i_rst_n;
+  assign o_wr_beat_valid = wr_beat_valid_r;
   assign o_wr_beat.data  = status_r;
   assign o_wr_beat.strb  = '1;
   assign o_wr_beat.last  = 1'b1;
@@ -462,6 +495,10 @@ module ty_cmd
   a_status_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req_valid |-> o_wr_req.addr[4:0] == '0);
+  a_next_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    records_next_r == records_r + 1'b1 && capped_next_r == capped_r + 1'b1 &&
+      page_fetch_next_r == page_fetch_r + 1'b1);
   a_no_event_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {S_STATUS, S_STATUS_WAIT} || state_nxt == S_STATUS) |->
