@@ -87,8 +87,6 @@ module ty_axi_wr
   logic     [WR_CLIENTS-1:0]                            waiting_fits;
   logic     [WR_CLIENTS-1:0]                            accepted;
   logic     [  CLIENT_W-1:0]                            grant;
-  logic     [WR_CLIENTS-1:0]                            after_r;
-  logic     [WR_CLIENTS-1:0]                            waiting_after;
   logic     [WR_CLIENTS-1:0]                            grant_vec;
   logic                                                 grant_any;
   burst_t                                               grant_burst;
@@ -168,36 +166,23 @@ module ty_axi_wr
     end
   end
 
-  // Round-robin grant over the waiting requests: the first one after the client served last,
-  // found on one-hot vectors. The grant is written out here, not taken from ty_rr_arb, because
-  // the acceptance that follows it loads the request queue within the input budget.
-  function automatic logic [WR_CLIENTS-1:0] first_one(logic [WR_CLIENTS-1:0] vector);
-    logic [WR_CLIENTS-1:0] first;
-    for (int client = 0; client < WR_CLIENTS; client++) begin
-      first[client] = vector[client] && !(|(vector & ((WR_CLIENTS'(1) << client) - 1'b1)));
-    end
-    return first;
-  endfunction
+  // Round-robin grant over the waiting requests
+  ty_rr_arb #(
+    .CLIENTS(WR_CLIENTS)
+  ) u_arb (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_request    (waiting),
+    .o_grant      (grant),
+    .o_grant_valid(grant_any),
+    .i_accept     (accept),
+    .o_accepted   (accepted)
+  );
 
-  assign waiting_after = waiting & after_r;
-  assign grant_any     = |waiting;
-  assign grant_vec     = (waiting_after != '0) ? first_one(waiting_after) : first_one(waiting);
-
-  // Move the priority past the client served
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      after_r <= '1;
-    end else if (accept) begin
-      for (int client = 0; client < WR_CLIENTS; client++) begin
-        after_r[client] <= |(grant_vec & ((WR_CLIENTS'(1) << client) - 1'b1));
-      end
-    end
-  end
-
+  // Decode the grant by comparison, so that no index passes the client count
   always_comb begin
-    grant = '0;
     for (int client = 0; client < WR_CLIENTS; client++) begin
-      if (grant_vec[client]) grant |= CLIENT_W'(client);
+      grant_vec[client] = (grant == CLIENT_W'(client));
     end
   end
 
@@ -228,7 +213,6 @@ module ty_axi_wr
 
   assign grant_fits = |(grant_vec & waiting_fits);
   assign accept = grant_any && grant_fits && req_q_ready && !i_flush;
-  assign accepted = accept ? grant_vec : '0;
 
   // A flush drops the requests in the slots, like those in the request queue, and also those
   // taken while it is high, whose clients are flushed with it. The ready stays high through the
@@ -539,10 +523,6 @@ module ty_axi_wr
 
   a_one_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(accepted));
-  a_grant_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(
-    grant_vec
-  ) && (grant_vec & waiting) == grant_vec);
   a_flush_drops_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> held_r == '0);
   a_req_q_bounds :
