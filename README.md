@@ -107,23 +107,26 @@ These targets run outside CI:
 
 | Target | What it does |
 |---|---|
-| `make synth` | Synthesizes the whole design (or one unit with UNIT=ty_hash) at the slow corner |
-| `make pnr UNIT=ty_out` | Lays out one unit and proves its routed netlist equal to its RTL |
-| `make pnr-all`, `make pnr-report` | Lays out every unit in turn and prints the layout figures |
+| `make synth` | Synthesizes the three blocks at the slow corner and fails when one misses the clock (one unit with UNIT=ty_hash) |
+| `make pnr` | Lays out every unit of the three blocks, proves each routed netlist equal to its RTL, and fails when a unit misses a sign-off criterion |
+| `make pnr UNIT=ty_out` | The same for one unit |
+| `make pnr-all`, `make pnr-report` | Lays out every Tychy-PTA unit in turn and prints the layout figures |
 | `make gate-test` | Runs attn_k8_single_page on the synthesized netlist, from unknown values |
 | `make gate-reset` | Checks that the netlist leaves reset from unknown values with every control output known |
 | `make pnr-all-lhr`, `make pnr-report-lhr` | Lays out every Tychy-LHR unit and prints its layout figures |
-| `make gate-test-lhr`, `make gate-reset-lhr` | The two gate-level runs on the netlist of `make synth UNIT=ty_lhr_top` |
+| `make gate-test-lhr`, `make gate-reset-lhr` | The two gate-level runs on the Tychy-LHR netlist of `make synth` |
 | `make pnr-all-fps` | Lays out every Tychy-FPS unit in turn and proves each routed netlist equal to its RTL |
 | `make pnr-report-fps` | Prints the layout figures of the Tychy-FPS units |
-| `make gate-test-fps` | Runs smoke on the netlist of `make synth UNIT=ty_fps_top`, from unknown values |
+| `make gate-test-fps` | Runs smoke on the Tychy-FPS netlist of `make synth`, from unknown values |
 | `make gate-reset-fps` | Checks that the same netlist leaves reset from unknown values with every control output known |
 
-The whole design is about 1.7 million cells and Tychy-LHR about 84,000, both
-past what one layout run takes, so each is laid out unit by unit from one
-configuration and its own set of constraints. ty_kvc is proved equal to its
-RTL submodule by submodule. The tools behind each step, and how the proof is
-split, are listed in tools/README.rst.
+Tychy-PTA is about 1.7 million cells, Tychy-FPS about 216,000 and Tychy-LHR
+about 87,000, all past the 40,000 cells up to which a block is laid out
+whole, so `make pnr` lays out each block unit by unit, 26 units in all, from
+one configuration and each block's own set of constraints, with every port of
+a unit given half the cycle. No unit is left out or reduced. ty_kvc is proved
+equal to its RTL submodule by submodule. The tools behind each step, and how
+the proof is split, are listed in tools/README.rst.
 
 ## Measured results
 
