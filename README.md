@@ -235,17 +235,24 @@ and the write master's change, gave the same figures.
   (ty_attn alone meets by 50.2 ps) move by tens of ps from run to run. The
   run before, at commit e8e81a6, missed by 118.3 ps from `i_m_axi_awready`
   to the write master's idle flag, which commit 052b413 mends.
-- Every unit but ty_attn, ty_build, ty_qry and ty_hash has paths straight
-  from an input to an output: the reset's gating of its valid and ready outputs,
-  and in ty_axi_rd and ty_axi_wr also the arbitration from each client's
-  request to the ready of the others and the flush to the beat handshakes.
-  Laid out alone against budgets that give each side half the cycle, each
-  such path misses by 153.9 to 423.2 ps at WC (ty_kvc the most). Every
-  other path of every unit meets setup and hold at both corners, ty_attn's
-  hold at BC by only 1.0 ps. No timing run of the joined routed units was
-  made, so these paths and every path from a register of one unit to a
-  register of another are timed only by the whole-design synthesis before
-  layout. syn/README.rst gives the figures of every layout.
+- The interface specification requires every valid and ready output of both
+  AXI interfaces, and `o_irq`, to be low while `i_rst_n` is low, which takes
+  a combinational path from `i_rst_n` to each of them. The port budgets give
+  the reset, like every other input, half the cycle and each output the
+  other half, so these paths cannot meet in the three units that drive the
+  block's ports: ty_axi_rd misses setup at WC by 152.4 ps, ty_axi_wr by
+  166.1 ps and ty_regs by 182.3 ps, and `make pnr` fails on them. Meeting
+  them needs a budget of its own for the reset, which an integrator drives
+  from a synchronizer on the same clock, or outputs that fall only at the
+  first clock edge of reset. Neither was made, because the first eases a
+  port delay and the second changes what is seen at the ports. No other
+  path from an input straight to an output is left in any unit, and every
+  other path of every unit meets setup and hold at both corners (make pnr),
+  ty_attn's hold at BC by only 1.0 ps.
+- No timing run of the joined routed units was made, so every path from a
+  register of one unit to a register of another is timed only by the
+  whole-design synthesis before layout. syn/README.rst gives the figures and
+  the commit of every layout.
 - ty_kvc is proved equal to its RTL by hierarchy with two weakened steps:
   ty_kvc_banks without the glitch check, and the top with the read of one
   FIFO past its end taken as don't care, because no equivalence proof from
@@ -372,15 +379,18 @@ measured at the ports. The test figures are those of the CI run of commit
   the publication figure comes from one scene and one memory profile.
 - Each histogram word holds four 10-bit counts in a 64-bit register-file
   word, so 37.5 % of the bits of the 128 register-file macros are unused.
-- Every unit has paths straight from an input to an output: the reset's
-  gating of its valid and ready outputs (the event port's `o_evt_ready` is
-  the reset itself), the pass abort to the histogram's word valid, the
-  ingest unit's column control and the ranging unit's ready chain. Laid out
-  alone against budgets that give each side half the cycle, each such path
-  misses by 167.4 to 312.3 ps at WC. The whole block meets in synthesis
-  before layout, which times them flat (+40.9 ps, estimate +170.2 ps, make
-  synth UNIT=ty_lhr_top), but no timing run of the joined routed units was
-  made, so no path between two units is signed off after layout.
+- The reset's gating of the event port's `o_evt_ready` (the reset itself),
+  of the valid and ready outputs of both AXI interfaces and of `o_irq`,
+  which the interface specification requires, is a combinational path from
+  `i_rst_n` to each of these outputs. Against port budgets that give the
+  reset and each output half the cycle, these paths miss setup at WC by
+  123.7 ps in ty_lhr_ingest, 162.2 ps in ty_lhr_wr and 192.5 ps in
+  ty_lhr_regs, and `o_evt_ready` misses hold at BC by 2.0 ps, so `make pnr`
+  fails on the three units. No other path from an input straight to an
+  output is left, and every other path meets at both corners. No timing run
+  of the joined routed units was made, so no path between two units is
+  signed off after layout. The whole block meets in synthesis before layout
+  (make synth).
 
 # Tychy-FPS
 
@@ -472,29 +482,20 @@ float64 sampler. The targets are measured from the block's counters.
 
 ## Known issues
 
-- ty_fps_store, laid out alone, misses setup on its accumulation read port
-  (`o_acc_rdata`) by 247.1 ps at WC and 72.6 ps at BC. The path runs from
-  the bank macros through the read hold and the 32-to-1 bank select to the
-  port, and only 1,252 ps of the cycle are the unit's. Registering the wide
-  read port instead, which met by +69 ps, left this port at -211 ps in a
-  trial layout, so that change was taken back. The store also needs a fixed
-  macro grid and 30 % utilization to route alone, so its core is three
-  times the area of its cells and macros.
-- ty_fps_vox misses hold at BC by 6.2 ps at its `o_pt_valid` port, against
-  the minimum output delay referred to the clock of the register nearest the
-  core centre. A run with the hold repair margin raised from 20 to 40 ps
-  left it at 6.3 ps.
-- Every unit has paths straight from an input to an output: the reset's
-  gating of its valid and ready outputs, the stop input to the handshakes of
-  the voxel, accumulation, lanes and writer units, the job fields to the
-  control unit's results, START and ABORT from the register port's write,
-  and the read and write beats of the memory master. Laid out alone against
-  budgets that give each side half the cycle, each such path misses by 170.2
-  to 430.5 ps at WC. The whole block meets in synthesis before layout, which
-  times them flat (+59.2 ps, estimate +31.5 ps, make synth UNIT=ty_fps_top),
-  but no timing run of the joined routed units was made, so no path between
-  two units, the 16,000-wire port between the store and the lanes included,
-  is signed off after layout.
+- The reset's gating of the valid and ready outputs of both AXI interfaces
+  and of `o_irq`, which the interface specification requires, is a
+  combinational path from `i_rst_n` to each of these outputs. Against port
+  budgets that give the reset and each output half the cycle, these paths
+  miss setup at WC by 151.8 ps in ty_fps_wr, 163.1 ps in ty_fps_rd and
+  164.8 ps in ty_fps_regs, so `make pnr` fails on the three units. No other
+  path from an input straight to an output is left, and every other path
+  meets at both corners, ty_fps_store's setup at WC by only 28.0 ps, from
+  the append port through its skid buffer to the macros' write data. No
+  timing run of the joined routed units was made, so no path between two
+  units, the 16,000-wire port between the store and the lanes included, is
+  signed off after layout.
+- The point store needs a fixed macro grid and 30 % utilization to route
+  alone, so its core is three times the area of its cells and macros.
 - Some bank patterns run slower than the targets, which they are not part
   of: keys that all fall in one bank of both hash tables take 0.66 points
   a cycle, a run that alternates between two rows of one store bank 0.68,
