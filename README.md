@@ -171,10 +171,9 @@ and the write master's change, gave the same figures.
 | Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1b51f7 | make coverage |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 35 live rows, five of them from the shared AXI4-Lite slave: 32 killed, 1 proved equivalent, 2 waived, at commit 052b413 | make mutants |
 | Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit 052b413 | make formal |
-| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | -13.0 ps at one endpoint (missed), layout estimate +2.5 ps, 1,753,371 cells, every port path met, at commit 052b413 | make synth |
-| Worst slack, ty_attn alone, slow corner, before layout | 0 ps or more | +50.2 ps, layout estimate +64.7 ps, at commit a61011d | make synth UNIT=ty_attn |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation, and hold met (smallest +1.0 ps, ty_attn at BC); every path that starts or ends at a register meets setup (smallest +104.6 ps, ty_attn), and the paths straight from an input to an output of 8 units miss by 153.9 to 423.2 ps at WC (missed); at commit a61011d (ty_cmd, ty_axi_rd, ty_build, ty_qry, ty_dist, ty_out, ty_attn), 99bfcef (ty_kvc), 272b123 (ty_regs), e8e81a6 (ty_topk), 052b413 (ty_axi_wr) and 9b0fd8d (ty_hash) | make pnr-all |
-| Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr-all |
+| Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +50.2 ps, layout estimate +43.5 ps, 1,750,586 cells, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation and hold met at both corners (smallest +1.0 ps, ty_attn at BC); 9 meet setup at both corners (smallest +104.6 ps, ty_attn at WC); ty_axi_rd, ty_axi_wr and ty_regs miss setup at WC by 152.4, 166.1 and 182.3 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
+| Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr |
 | Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit 94877b1 in 114.1 minutes of CPU time and 28.7 minutes of wall time (92.8 and 25.2 at commit f1b51f7): lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
@@ -227,14 +226,6 @@ and the write master's change, gave the same figures.
   and 12), the cache ownership and release-list proofs are unbounded only at
   4 slots (bounded at depth 10 with 8 slots), and ty_regs has no formal
   harness.
-- The whole design misses the clock before layout by 13.0 ps at one
-  endpoint, the top bit of the Q-row reader's 40-bit address adder
-  (`u_qry.u_rows.addr_r`), and meets the layout estimate by only 2.5 ps, at
-  commit 052b413 (make synth). The same adder in the record and rank
-  readers meets by 41.6 ps, and these adders and several ty_attn stages
-  (ty_attn alone meets by 50.2 ps) move by tens of ps from run to run. The
-  run before, at commit e8e81a6, missed by 118.3 ps from `i_m_axi_awready`
-  to the write master's idle flag, which commit 052b413 mends.
 - The interface specification requires every valid and ready output of both
   AXI interfaces, and `o_irq`, to be low while `i_rst_n` is low, which takes
   a combinational path from `i_rst_n` to each of them. The port budgets give
@@ -348,9 +339,9 @@ measured at the ports. The test figures are those of the CI run of commit
 | Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1b51f7 | make coverage |
 | Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit 052b413 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 052b413 | make mutants |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +40.9 ps (layout estimate +170.2 ps), 86,920 cells, 41,953 um2 with 128 fakeregfile_64x64, every port path met, at commit 1030250 | make synth UNIT=ty_lhr_top |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation, and hold met (smallest +3.9 ps, ty_lhr_wr at BC); every path that starts or ends at a register meets setup (smallest +379.9 ps, ty_lhr_regs), and the paths straight from an input to an output of all 6 miss by 167.4 to 312.3 ps at WC (missed), at commit a61011d and, for ty_lhr_regs, 272b123 | make pnr-all-lhr |
-| Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr-all-lhr |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +23.5 ps (layout estimate +138.7 ps), 86,709 cells, 41,969 um2 with 128 fakeregfile_64x64, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation; ty_lhr_hist, ty_lhr_peak and ty_lhr_range meet setup and hold at both corners; ty_lhr_ingest, ty_lhr_wr and ty_lhr_regs miss setup at WC by 123.7, 162.2 and 192.5 ps, and ty_lhr_ingest hold at BC by 2.0 ps, on the reset's paths to the block's ports alone (missed); every other path meets (smallest setup +341.9 ps, ty_lhr_range at WC, smallest hold +9.3 ps, ty_lhr_wr at BC); syn/README.rst gives the commit of each | make pnr |
+| Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr |
 | Top-level test on the synthesized netlist | passes | passes at commit 1030250 (basic, 24 s) | make gate-test-lhr |
 | Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1030250 | make gate-reset-lhr |
 ## Known issues
@@ -474,9 +465,9 @@ float64 sampler. The targets are measured from the block's counters.
 | Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,053 lines and 100.0 % of 384 branches, 69 of 69 cover points, 23 exclusions with reasons, at commit f1b51f7 | make coverage |
 | Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit 052b413 | make formal |
 | Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 052b413 | make mutants |
-| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +59.2 ps (layout estimate +31.5 ps), 215,613 cells, 236,118 um2, every port path met, at commit 052b413 | make synth UNIT=ty_fps_top |
-| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation; every path that starts or ends at a register meets setup in 7 (smallest +244.7 ps, ty_fps_lanes), ty_fps_store misses by 247.1 ps on its accumulation read port (missed), ty_fps_vox misses hold at BC by 6.2 ps (missed), and the paths straight from an input to an output of all 8 miss by 170.2 to 430.5 ps at WC (missed), at commit a61011d and, for ty_fps_regs, ty_fps_ctl, ty_fps_rd and ty_fps_wr, 272b123 | make pnr-all-fps |
-| Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr-all-fps |
+| Clock, slow corner, before layout | 384 MHz, 0 ps or more | +104.6 ps (layout estimate +31.0 ps), 218,994 cells, 236,608 um2, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
+| Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation and hold met at both corners (smallest +3.7 ps, ty_fps_rd at BC); 5 meet setup at both corners (smallest +28.0 ps, ty_fps_store at WC); ty_fps_wr, ty_fps_rd and ty_fps_regs miss setup at WC by 151.8, 163.1 and 164.8 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
+| Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr |
 | Top-level test on the synthesized netlist | passes | passes at commit 052b413 (smoke) | make gate-test-fps |
 | Control outputs of the netlist after reset from unknown values | all known | all eleven known at commit 052b413 | make gate-reset-fps |
 
