@@ -174,8 +174,8 @@ and the write master's change, gave the same figures.
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +50.2 ps, layout estimate +43.5 ps, 1,750,586 cells, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation and hold met at both corners (smallest +1.0 ps, ty_attn at BC); 9 meet setup at both corners (smallest +104.6 ps, ty_attn at WC); ty_axi_rd, ty_axi_wr and ty_regs miss setup at WC by 152.4, 166.1 and 182.3 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr |
-| Top-level test on the synthesized netlist | passes | passes at commit 052b413 (attn_k8_single_page, 202 s) | make gate-test |
-| Control outputs of the netlist after reset from unknown values | all known | all known at commit 052b413 | make gate-reset |
+| Top-level test on the synthesized netlist | passes | passes on the netlist of commit 797b4b0 (attn_k8_single_page, 188 s) | make gate-test |
+| Control outputs of the netlist after reset from unknown values | all known | all known on the netlist of commit 797b4b0 | make gate-reset |
 | CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit 94877b1 in 114.1 minutes of CPU time and 28.7 minutes of wall time (92.8 and 25.2 at commit f1b51f7): lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
 
 ## Known issues
@@ -342,8 +342,8 @@ measured at the ports. The test figures are those of the CI run of commit
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +23.5 ps (layout estimate +138.7 ps), 86,709 cells, 41,969 um2 with 128 fakeregfile_64x64, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation; ty_lhr_hist, ty_lhr_peak and ty_lhr_range meet setup and hold at both corners; ty_lhr_ingest, ty_lhr_wr and ty_lhr_regs miss setup at WC by 123.7, 162.2 and 192.5 ps, and ty_lhr_ingest hold at BC by 2.0 ps, on the reset's paths to the block's ports alone (missed); every other path meets (smallest setup +341.9 ps, ty_lhr_range at WC, smallest hold +9.3 ps, ty_lhr_wr at BC); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr |
-| Top-level test on the synthesized netlist | passes | passes at commit 1030250 (basic, 24 s) | make gate-test-lhr |
-| Control outputs of the netlist after reset from unknown values | all known | all ten known at commit 1030250 | make gate-reset-lhr |
+| Top-level test on the synthesized netlist | passes | passes on the netlist of commit 797b4b0 (basic, 14 s) | make gate-test-lhr |
+| Control outputs of the netlist after reset from unknown values | all known | all ten known on the netlist of commit 797b4b0 | make gate-reset-lhr |
 ## Known issues
 
 - The detection target is not met with 200 signal photons a return for
@@ -468,8 +468,8 @@ float64 sampler. The targets are measured from the block's counters.
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +104.6 ps (layout estimate +31.0 ps), 218,994 cells, 236,608 um2, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation and hold met at both corners (smallest +3.7 ps, ty_fps_rd at BC); 5 meet setup at both corners (smallest +28.0 ps, ty_fps_store at WC); ty_fps_wr, ty_fps_rd and ty_fps_regs miss setup at WC by 151.8, 163.1 and 164.8 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr |
-| Top-level test on the synthesized netlist | passes | passes at commit 052b413 (smoke) | make gate-test-fps |
-| Control outputs of the netlist after reset from unknown values | all known | all eleven known at commit 052b413 | make gate-reset-fps |
+| Top-level test on the synthesized netlist | passes | passes on the netlist of commit 797b4b0 (smoke, 5 s) | make gate-test-fps |
+| Control outputs of the netlist after reset from unknown values | all known | all eleven known on the netlist of commit 797b4b0 | make gate-reset-fps |
 
 ## Known issues
 
