@@ -240,6 +240,15 @@ and the write master's change, gave the same figures.
   path from an input straight to an output is left in any unit, and every
   other path of every unit meets setup and hold at both corners (make pnr),
   ty_attn's hold at BC by only 1.0 ps.
+- Each memory master takes a request into its client's slot whenever the
+  slot is free, so a request taken in the first cycle of a flush is still
+  issued, and the drain waits for its data. The proofs of both masters
+  therefore check the order of bursts for each ID and client, no longer
+  across all clients, the write master's proof does not follow a burst
+  taken in a flush cycle, and the read master's proof runs with seven fewer
+  requests. The branch of the command processor's fetch that waits for a
+  ready is reached only by the formal proof cmd_ready_early, because the
+  command processor's slot is always free in the top-level tests.
 - No timing run of the joined routed units was made, so every path from a
   register of one unit to a register of another is timed only by the
   whole-design synthesis before layout. syn/README.rst gives the figures and
