@@ -8,6 +8,7 @@ module tb_axil_host #(
   parameter longint unsigned RNG_SALT         = 1
 ) (
   input  logic                i_clk,
+  input  logic                i_rst_n,
   input  longint unsigned     i_cycle,
 
   output logic                o_awvalid,
@@ -33,7 +34,10 @@ module tb_axil_host #(
   // Points of the access in flight, for beats placed in step with it
   output logic                o_write_taken,
   output logic                o_b_first,
-  output logic                o_read_taken
+  output logic                o_read_taken,
+
+  // An access presented or owed a response, for resets aimed at one
+  output logic                o_access_open
 );
 
   import tb_rand_pkg::*;
@@ -431,5 +435,24 @@ module tb_axil_host #(
       problems.push_back($sformatf("write of no bytes answered %s", resp_name(probe_resp)));
     end
   endtask
+
+  // Track the access at the ports themselves, because the simulator used for coverage does not
+  // see this driver's task state from outside
+  logic read_open;
+  logic write_open;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_open <= 1'b0;
+      write_open <= 1'b0;
+    end else begin
+      if (o_arvalid && i_arready) read_open <= 1'b1;
+      if (i_rvalid && o_rready) read_open <= 1'b0;
+      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) write_open <= 1'b1;
+      if (i_bvalid && o_bready) write_open <= 1'b0;
+    end
+  end
+
+  assign o_access_open = o_arvalid || o_awvalid || o_wvalid || read_open || write_open;
 
 endmodule

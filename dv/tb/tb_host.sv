@@ -54,6 +54,8 @@ module tb_host #(
   longint unsigned rng;
 
   // Register port
+  logic reg_access;
+
   tb_axil_host #(
     .ADDR_W          (ADDR_W),
     .DATA_W          (DATA_W),
@@ -61,6 +63,7 @@ module tb_host #(
     .RNG_SALT        (64'd4)
   ) u_axil (
     .i_clk        (i_clk),
+    .i_rst_n      (o_rst_n),
     .i_cycle      (tb_pkg::cycle),
     .o_awvalid    (o_awvalid),
     .i_awready    (i_awready),
@@ -83,7 +86,8 @@ module tb_host #(
     .i_rresp      (i_rresp),
     .o_write_taken(),
     .o_b_first    (),
-    .o_read_taken ()
+    .o_read_taken (),
+    .o_access_open(reg_access)
   );
 
   initial begin
@@ -280,26 +284,6 @@ module tb_host #(
     o_watch_kind <= '0;
     apply_reset(cycles);
   endtask
-
-  // Register access in flight at the port, for resets aimed at one. Kept from
-  // the host's own ports, because the simulator used for coverage does not see
-  // the driver's task state from here.
-  logic reg_read_open;
-  logic reg_write_open;
-
-  always @(posedge i_clk) begin
-    if (!o_rst_n) begin
-      reg_read_open <= 1'b0;
-      reg_write_open <= 1'b0;
-    end else begin
-      if (o_arvalid && i_arready) reg_read_open <= 1'b1;
-      if (i_rvalid && o_rready) reg_read_open <= 1'b0;
-      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) reg_write_open <= 1'b1;
-      if (i_bvalid && o_bready) reg_write_open <= 1'b0;
-    end
-  end
-
-  wire reg_access = o_arvalid || o_awvalid || o_wvalid || reg_read_open || reg_write_open;
 
   // Reset at a point of the running job, no earlier than a delay drawn from the
   // seed. RING_HEAD is polled meanwhile, so the reset can meet a register access

@@ -98,6 +98,8 @@ module tb_lhr_host #(
   logic            read_taken;
 
   // Register port
+  logic reg_access;
+
   tb_axil_host #(
     .ADDR_W          (ADDR_W),
     .DATA_W          (DATA_W),
@@ -105,6 +107,7 @@ module tb_lhr_host #(
     .RNG_SALT        (64'd1)
   ) u_axil (
     .i_clk        (i_clk),
+    .i_rst_n      (o_rst_n),
     .i_cycle      (cycle),
     .o_awvalid    (o_awvalid),
     .i_awready    (i_awready),
@@ -127,7 +130,8 @@ module tb_lhr_host #(
     .i_rresp      (i_rresp),
     .o_write_taken(write_taken),
     .o_b_first    (b_first),
-    .o_read_taken (read_taken)
+    .o_read_taken (read_taken),
+    .o_access_open(reg_access)
   );
 
   initial begin
@@ -461,26 +465,6 @@ module tb_lhr_host #(
     event_line($sformatf("reset %0d %0d %0d", run_index, start, cycle + 1));
     log_line($sformatf("HOST reset in cycles %0d to %0d", start, cycle));
   endtask
-
-  // Register access in flight at the port, for resets aimed at one. Kept from
-  // the host's own ports, because the simulator used for coverage does not see
-  // the driver's task state from here.
-  logic reg_read_open;
-  logic reg_write_open;
-
-  always @(posedge i_clk) begin
-    if (!o_rst_n) begin
-      reg_read_open <= 1'b0;
-      reg_write_open <= 1'b0;
-    end else begin
-      if (o_arvalid && i_arready) reg_read_open <= 1'b1;
-      if (i_rvalid && o_rready) reg_read_open <= 1'b0;
-      if ((o_awvalid && i_awready) || (o_wvalid && i_wready)) reg_write_open <= 1'b1;
-      if (i_bvalid && o_bready) reg_write_open <= 1'b0;
-    end
-  end
-
-  wire reg_access = o_arvalid || o_awvalid || o_wvalid || reg_read_open || reg_write_open;
 
   // Reset at a point of the run, no earlier than a delay drawn from the seed. The
   // point is looked for at the falling edge and reset is driven there, so the
