@@ -831,15 +831,15 @@ short script that is not part of the project.
 Registered unit outputs
 -----------------------
 
-Every combinational path from an input to an output of a unit is being
+Every combinational path from an input to an output of a unit was
 removed, because each unit is laid out alone with port budgets of 1,302 ps
 in and out at a period of 2,604 ps. The descriptions of the changed units
 were worked through by one reviewer who had only the requirements, the
 interface specifications and the descriptions: the memory masters and
-command processor of Tychy-PTA (design description at commit b32fb89), the
-Tychy-LHR units (2a3741c), and the Tychy-FPS registers, control, reader and
-writer (c61e229), accumulation and point store (e50b489), and voxel pass and
-lanes (acdc3c2). Concrete cases were stepped cycle by cycle and the rate and
+command processor of Tychy-PTA (design description at commit 311ffa1), the
+Tychy-LHR units (a3e3baa), and the Tychy-FPS registers, control, reader and
+writer (026a8be), accumulation and point store (595449c), and voxel pass and
+lanes (6ff9fe5). Concrete cases were stepped cycle by cycle and the rate and
 latency bounds recomputed by hand. No RTL, testbench or test list was read
 and nothing was run. The fix column gives what was then found in the RTL or
 done.
