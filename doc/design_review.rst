@@ -831,8 +831,8 @@ short script that is not part of the project.
 Registered unit outputs
 -----------------------
 
-Every combinational path from an input to an output of a unit was
-removed, because each unit is laid out alone with port budgets of 1,302 ps
+Every combinational path from an input to an output of a unit, apart from
+the reset's paths to the block ports, was removed, because each unit is laid out alone with port budgets of 1,302 ps
 in and out at a period of 2,604 ps. The descriptions of the changed units
 were worked through by one reviewer who had only the requirements, the
 interface specifications and the descriptions: the memory masters and
