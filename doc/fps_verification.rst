@@ -349,16 +349,16 @@ counters by ``make test-fps-top``. A missed target fails its test.
    * - Figure
      - Measured as
      - Test
-     - Measured at e0e679e
+     - Measured at 033c39c
    * - Voxel pass
      - N / ``CNT_READ`` at 8-byte stride, reads answered within 64 cycles,
        at least 0.95
      - scene_sweep, big_frame
-     - 0.991 and 0.998
+     - 0.990 and 0.997
    * - Finish
      - ``CNT_FINISH`` at most V + 64, writes answered within 64 cycles
      - scene_sweep, big_frame, capacity
-     - V + 23 in each
+     - V + 24 in each
    * - Sampling
      - ``CNT_SAMPLE`` / T at most ceil(C / 32) + 16
      - scene_boxes, scene_clusters, big_frame, sample_rate, full_sample
@@ -383,7 +383,10 @@ reset_random added, the whole list (51 tests) passed with the same command
 on a heavily loaded machine, in 986 s of wall time and 6.1 minutes of CPU
 time in simulation. reset_random also passed under Verilator with
 ``python3 dv/coverage/run_coverage.py --block fps -k '^reset_random$'``,
-which runs it alone and so reports the coverage targets as missed.
+which runs it alone and so reports the coverage targets as missed. In the
+CI run of commit 033c39c, after the unit outputs were registered, all 51
+tests passed with 5.8 minutes of CPU time in simulation, 1.3 in the checks
+and 1.0 in case generation.
 
 Five tests (smoke, regmap, reset_idle, back_to_back and abort_race) also
 passed from unknown start values, with ``python3 dv/fps/run_tests.py -j 2

@@ -96,12 +96,10 @@ and runs of the same testbenches, which are needed because the simulator
 counts no line or branch coverage. A top-level case is generated once in a
 tree and kept in build/cases, so the coverage run reuses the cases of
 `make test`. Run with `JOBS=2` and an empty HOME in a clean clone of commit
-94877b1, on an otherwise idle eight-core machine, `.ci/run` passed in 28.7
-minutes of wall time and 114.1 minutes of CPU time (60.2 of them in
-`make coverage`). A run at commit f1b51f7, before the last testbench
-changes, took 92.8 minutes of CPU time on the same machine, so the figure
-varies by about a fifth from run to run. dv/coverage/README.rst gives the
-figure of each target of the run at f1b51f7.
+033c39c, on an otherwise idle eight-core machine, `.ci/run` passed in 39.2
+minutes of wall time and 152.6 minutes of CPU time (71.5 of them in
+`make coverage`). CI2CORES_README dv/coverage/README.rst gives the figure of
+each target of that run.
 
 These targets run outside CI:
 
@@ -138,8 +136,8 @@ interior voxels of the cluster scene. The cluster scene is two solid cubes of
 8 x 8 x 8 voxels of 8 points, and there 96 % of the interior queries see 216
 candidates. target_rate_cluster_all queries every point of the same scene.
 All figures in the three tables below are those of `make test` in the CI
-run of commit 052b413, and a run at commit a61011d, before the new row masks
-and the write master's change, gave the same figures.
+run of commit 033c39c. The runs at commits 052b413 and a61011d gave the
+same figures.
 
 | Scene | Cycles a query, k = 16 (target 16) | Page fetches over distinct pages (at most 1.5) | MAC lanes busy, k = 32 (at least 75 %) | Tests (make test) |
 |---|---|---|---|---|
@@ -168,9 +166,9 @@ and the write master's change, gave the same figures.
 | Hash table capacity: frames of up to half the 16,384 entries | build without TABLE_FULL | walls of 2,400 and 8,000 voxels, a box shell of 9,128, a solid cube of 8,000, a ground plane through z = 0, a facade of 7,396 facing the x axis and 8,192 random voxels all build, every slot word as the model | make test (build_wall_x, build_wall_wide, build_box_shell, build_cube_solid, build_plane_z0, build_facade_yz, build_random_half) |
 | Expansion with a new 27-voxel group every query | | 15.1 cycles | make test (unit hash) |
 | Exp and reciprocal, worst error | 2 ulp | 0.52 and 0.59 ulp | make test (unit fp) |
-| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.7 %, 23 of 23 cover points, at commit f1b51f7 | make coverage |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 35 live rows, five of them from the shared AXI4-Lite slave: 32 killed, 1 proved equivalent, 2 waived, at commit 052b413 | make mutants |
-| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, at commit 052b413 | make formal |
+| Line and branch coverage of the RTL, Tychy-PTA | 90 % | 99.9 % and 99.6 %, 23 of 23 cover points, at commit 033c39c | make coverage |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 35 live rows, five of them from the shared AXI4-Lite slave: 32 killed, 1 proved equivalent, 2 waived, at commit 033c39c | make mutants |
+| Formal proofs | | 11 proved unbounded, among them the shared AXI4-Lite slave and the cache's selection store, and 3 bounded at depth 10 to 12, all passing at commit 033c39c | make formal |
 | Worst slack, whole design, slow corner, before layout | 0 ps or more, with a positive layout estimate | +50.2 ps, layout estimate +43.5 ps, 1,750,586 cells, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 12 | all 12 routed with no DRC violation and hold met at both corners (smallest +1.0 ps, ty_attn at BC); 9 meet setup at both corners (smallest +104.6 ps, ty_attn at WC); ty_axi_rd, ty_axi_wr and ty_regs miss setup at WC by 152.4, 166.1 and 182.3 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr |
@@ -335,19 +333,19 @@ and `make synth UNIT=ty_lhr_top` synthesizes it at the slow corner.
 Every top-level test compares each published record bit for bit with the
 transaction model and accounts for every column number. The targets are
 measured at the ports. The test figures are those of the CI run of commit
-052b413, whose 53 top-level tests all passed (make test-lhr).
+033c39c, whose 54 top-level tests all passed (make test-lhr).
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Event intake | 4 events a cycle, ready high in every cycle, no increment lost | 4.00 events a cycle over 24,954 back-to-back beats, every event counted and every record as the model | make test (target_rate) |
-| Process pass | at most 4,096 + 64 cycles, so columns of 4,160 cycles never drop | at most 4,089 cycles from the COLUMN beat to a free buffer, and 0 of 16 columns of 4,160 cycles dropped at the top level | make test (histogram unit test, target_process, target_publish) |
-| Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,240 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
+| Process pass | at most 4,096 + 64 cycles, so columns of 4,160 cycles never drop | at most 4,091 cycles from the COLUMN beat to a free buffer, and 0 of 16 columns of 4,160 cycles dropped at the top level | make test (histogram unit test, target_process, target_publish) |
+| Publication | within 256 cycles of the end of the pass, memory answering within 64 cycles | at most 4,246 cycles from the COLUMN beat to the reader seeing the column record, against 4,160 + 256 | make test (target_publish) |
 | Clear pass | ends within 1,100 cycles | 1,027 cycles after an ENABLE write and 1,026 after a reset, read back to back | make test (clear_length) |
-| Returns | equal to the reference model bit for bit | equal in all 53 top-level tests at commit 052b413 | make test |
+| Returns | equal to the reference model bit for bit | equal in all 54 top-level tests at commit 033c39c | make test |
 | Detection | 99 % of targets detected, 99 % within 1/4 bin, false returns on at most 1 % of channels | 100 %, 100 % and 0 % in each of five scenes, pulses of sigma 0.5 to 2 bins. On the model's ground, boxes and walls scenes with ambient 2 photons a bin, met from 200 signal photons a return at sigma 0.5 and 1 bin, 600 at sigma 1.5 and 700 at sigma 2, at commit de1d4bd | make test (scene_*), `python3 -m dv.lhr.model.photon_sweep` |
-| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.4 % of branches, 38 of 38 cover points, at commit f1b51f7 | make coverage |
-| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), at commit 052b413 | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 052b413 | make mutants |
+| Line and branch coverage of rtl/lhr | 90 % | 99.3 % of lines and 99.2 % of branches, 38 of 38 cover points, at commit 033c39c | make coverage |
+| Formal proofs | | 4 proved unbounded (ring writer and its W beats, buffer ownership, counts), 3 bounded (ranging order at depth 28, buffer progress at 112, ranging progress at 60), all passing at commit 033c39c | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 proved equivalent, none waived, at commit 033c39c | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +23.5 ps (layout estimate +138.7 ps), 86,709 cells, 41,969 um2 with 128 fakeregfile_64x64, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 6 | all 6 routed with no DRC violation; ty_lhr_hist, ty_lhr_peak and ty_lhr_range meet setup and hold at both corners; ty_lhr_ingest, ty_lhr_wr and ty_lhr_regs miss setup at WC by 123.7, 162.2 and 192.5 ps, and ty_lhr_ingest hold at BC by 2.0 ps, on the reset's paths to the block's ports alone (missed); every other path meets (smallest setup +341.9 ps, ty_lhr_range at WC, smallest hold +9.3 ps, ty_lhr_wr at BC); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 6 | all 6, each through its synthesized netlist, at the same commits | make pnr |
@@ -466,14 +464,14 @@ float64 sampler. The targets are measured from the block's counters.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Voxel pass | at least 0.95 points a cycle on scan-ordered scenes at 8-byte stride, memory answering within 64 cycles | 0.991 on an 8,000-point sweep, 0.998 on a 120,000-point sweep | make test (scene_sweep, big_frame) |
-| Finish pass | one voxel a cycle, at most V + 64 cycles | V + 23 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
+| Voxel pass | at least 0.95 points a cycle on scan-ordered scenes at 8-byte stride, memory answering within 64 cycles | 0.990 on an 8,000-point sweep, 0.997 on a 120,000-point sweep | make test (scene_sweep, big_frame) |
+| Finish pass | one voxel a cycle, at most V + 64 cycles | V + 24 cycles in all three target tests | make test (scene_sweep, capacity, big_frame) |
 | Sampling | at most ceil(C / 32) + 16 cycles a sample | 40.96 against 48 at C = 1,024, 519.99 and 520.97 against 528 at C = 16,384 | make test (sample_rate, full_sample) |
 | Capacity | 16,384 voxels of random keys without VOXEL_FULL | 16,384 | make test (capacity) |
-| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 50 top-level tests at commit 052b413 | make test |
-| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,053 lines and 100.0 % of 384 branches, 69 of 69 cover points, 23 exclusions with reasons, at commit f1b51f7 | make coverage |
-| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, at commit 052b413 | make formal |
-| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 052b413 | make mutants |
+| Results | every record equal to the model, indices and grouping equal to the independent checks | equal in all 51 top-level tests at commit 033c39c | make test |
+| Line and branch coverage of rtl/fps | 90 % | 100.0 % of 1,136 lines and 100.0 % of 432 branches, 69 of 69 cover points, 23 exclusions with reasons, at commit 033c39c | make coverage |
+| Formal proofs | | writer, reader and hash-table write buffer, all bounded (depth 13 to 18), with cover tasks that reach their key states, all passing at commit 033c39c | make formal |
+| Mutants killed or shown equivalent | 30, at most 2 waived | 31 live rows: 30 killed, 1 waived as equivalent, at commit 033c39c | make mutants |
 | Clock, slow corner, before layout | 384 MHz, 0 ps or more | +104.6 ps (layout estimate +31.0 ps), 218,994 cells, 236,608 um2, no path from an input straight to an output and every port path met, at commit 797b4b0 | make synth |
 | Units laid out with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all 8 | all 8 routed with no DRC violation and hold met at both corners (smallest +3.7 ps, ty_fps_rd at BC); 5 meet setup at both corners (smallest +28.0 ps, ty_fps_store at WC); ty_fps_wr, ty_fps_rd and ty_fps_regs miss setup at WC by 151.8, 163.1 and 164.8 ps on the reset's paths to the block's ports alone, and meet on every other path (missed); syn/README.rst gives the commit of each | make pnr |
 | Routed netlists proved equal to their RTL | all 8 | all 8, each through its synthesized netlist, at the same commits | make pnr |
