@@ -98,7 +98,7 @@ tree and kept in build/cases, so the coverage run reuses the cases of
 `make test`. Run with `JOBS=2` and an empty HOME in a clean clone of commit
 033c39c, on an otherwise idle eight-core machine, `.ci/run` passed in 39.2
 minutes of wall time and 152.6 minutes of CPU time (71.5 of them in
-`make coverage`). CI2CORES_README dv/coverage/README.rst gives the figure of
+`make coverage`). dv/coverage/README.rst gives the figure of
 each target of that run.
 
 These targets run outside CI:
@@ -174,7 +174,7 @@ same figures.
 | Routed netlists proved equal to their RTL | all 12 | all 12, each through its synthesized netlist, ty_kvc by hierarchy with two steps weakened as listed below, at the same commits | make pnr |
 | Top-level test on the synthesized netlist | passes | passes on the netlist of commit 797b4b0 (attn_k8_single_page, 188 s) | make gate-test |
 | Control outputs of the netlist after reset from unknown values | all known | all known on the netlist of commit 797b4b0 | make gate-reset |
-| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit 94877b1 in 114.1 minutes of CPU time and 28.7 minutes of wall time (92.8 and 25.2 at commit f1b51f7): lint; test with 75, 53 and 50 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
+| CI run (`.ci/run`) with `JOBS=2`, all three blocks | passes within 150 CPU minutes, so that 2 cores finish within 120 minutes | passes at commit 033c39c in 152.6 minutes of CPU time (missed by 2.6) and 39.2 minutes of wall time on eight cores: lint; test with 76, 54 and 51 top-level tests and the 8 listed known failures; elab; formal, 44 of 44; mutants; coverage | .ci/run |
 
 ## Known issues
 
