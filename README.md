@@ -247,6 +247,12 @@ same figures.
   requests. The branch of the command processor's fetch that waits for a
   ready is reached only by the formal proof cmd_ready_early, because the
   command processor's slot is always free in the top-level tests.
+- The CI run took 152.6 minutes of CPU time at commit 033c39c, on an
+  otherwise idle eight-core machine with `JOBS=2`, 2.6 minutes over the
+  150-minute budget that keeps it within 120 minutes on two cores. The run
+  at commit 94877b1 took 114.1. The simulator's runs and the coverage builds
+  both grew, and two top-level tests took no more CPU time than before the
+  last changes, so the rise was not traced to the design.
 - No timing run of the joined routed units was made, so every path from a
   register of one unit to a register of another is timed only by the
   whole-design synthesis before layout. syn/README.rst gives the figures and
